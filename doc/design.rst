@@ -1,0 +1,118 @@
+==============================
+Hondo-OSD microarchitecture
+==============================
+
+1 Units
+=======
+
+The decoder is a chain of eight units that pass a job token over valid/ready
+handshakes. Each job takes one of two contexts, which alternate, and every data
+bank exists once per context. A bank is written by its producing unit and read
+by later units through the token's context bit. The units are listed in the
+following table.
+
+===========  ==================================================  =======================
+Unit         Job                                                 State it owns
+===========  ==================================================  =======================
+hdo_ingest   Input stream, admission, job word, sign and         Symbol banks, held
+             magnitude split, saturation count, frame checks     first beat
+hdo_rank     Stable counting sort, four symbols a cycle          Permutation and rank
+                                                                 banks
+hdo_gje      Working array, one column a cycle                   Working array, pivots
+hdo_reenc    Base codeword, window snapshot, MRB mask            Window banks
+hdo_cand     Pattern fetch, four candidate lanes                 Issue state
+hdo_metric   Discrepancy trees, best and runner-up               Running best
+hdo_stop     BGWG and GMD tests, ECC event filter, results       Stop pipeline
+hdo_ctrl     Registers, memories, admission, abort, results      Job table, RAMs, FIFO
+===========  ==================================================  =======================
+
+hdo_ctrl is split into hdo_ctrl_regs (APB registers and interrupt), hdo_ctrl_mem
+(RAM wrappers, SECDED, APB arbitration, working-array load), hdo_ctrl_seq
+(admission, job table, abort, result credit) and hdo_ctrl_result (formatter,
+FIFO and serializer). Shared types are in hdo_pkg. RAMs sit behind hdo_ram_sp and
+the reset synchronizer behind hdo_reset_sync.
+
+2 Internal interfaces
+=====================
+
+2.1 Handshakes
+--------------
+
+Tokens move from ingest to rank, rank to reduction, reduction to re-encoding
+and re-encoding to candidate generation on valid/ready pairs. A token is held
+stable while valid is high and not accepted. Candidate generation, metric and
+stop form a valid-only pipeline with no backpressure, because candidate
+generation starts a job only when the result FIFO has a place reserved for
+it (``ctrl_cand_credit``).
+
+2.2 Banks
+---------
+
+Symbol banks (hard decision and 5-bit magnitude per position) are written by
+hdo_ingest while a frame arrives, with positions at and above n cleared. The
+permutation bank (rank to position) and the rank bank (position to rank) are
+written by hdo_rank. Window banks (24 rows, base codeword) and the MRB mask are
+written by hdo_reenc. A bank of context c is stable from the moment its token
+leaves the writing unit until the job's result is committed, because the next
+job of context c is admitted only after that.
+
+2.3 Admission and load
+----------------------
+
+hdo_ctrl drives ``ctrl_ingest_admit_ok`` from registered state, so hdo_ingest
+admits at most one first beat every two cycles. On admission hdo_ingest pulses
+``ingest_ctrl_admit`` with the new token. Unless the token carries a
+configuration error, hdo_ctrl pulses ``ctrl_gje_load_start``, which clears the
+working array, and then writes rows 0 to k−1 with bits at and above n cleared.
+For every admitted job it pulses ``ctrl_gje_load_done`` exactly once, in
+admission order, with CAUSE_CODE_MEM when a row was uncorrectable. hdo_gje
+accepts a token from hdo_rank only after the matching load is done.
+
+The admission rule leaves at most one job between admission and the start of
+reprocessing, so the working array has one owner at a time. hdo_reenc reads the
+array and pivot list after it accepts a token and before it offers the token to
+hdo_cand.
+
+2.4 Pattern reads
+-----------------
+
+hdo_cand requests one pattern word a cycle with ``cand_ctrl_pat_req`` and the
+word address. ``ctrl_cand_pat_gnt`` is driven from registered state. A granted
+request returns the four corrected patterns and their ECC flags with
+``ctrl_cand_pat_valid`` exactly PAT_RD_LATENCY cycles later.
+
+2.5 Reprocessing stream
+-----------------------
+
+hdo_cand sends one beat per group of four patterns, tagged with the token and
+the pattern number of lane 0, and a beat with ``last`` set ends every job. A
+job that carries an error produces only that last beat. ``stop_cand_halt``
+names a context whose search has ended (certified or uncorrectable pattern).
+hdo_cand then stops issuing for it and sends its last beat. Beats of a halted
+job that are already in flight are ignored downstream.
+
+hdo_metric scores each valid lane, compares in pattern order and attaches, for
+each lane, whether it is a new best and the runner-up as of that lane. A lane
+with an uncorrectable pattern, and every later lane of the job, is not scored.
+On the last beat it adds the final best state and the best codeword.
+
+hdo_stop tests every new best in pattern order, filters ECC events by the rule
+of the interface specification (section 9.2), and emits exactly one result per
+job in order.
+
+2.6 Flush
+---------
+
+``ctrl_all_flush`` is a one-cycle pulse on abort. Every unit drops its jobs and
+returns to idle. hdo_ingest discards the rest of a partly received frame
+through its TLAST and keeps a held first beat. hdo_ctrl then returns the
+aborted results itself from its job table.
+
+3 Reset
+=======
+
+hdo_reset_sync gives two resets. ``rst_n_sync`` asserts asynchronously and
+deasserts two cycles after ``rst_n`` rises, and it resets all control state.
+``rst_n_ram`` is ``rst_n`` passed through two flops in both directions, and it
+synchronously resets the flops that drive RAM pins, so an asynchronous
+assertion never changes a RAM address or enable between clock edges.
