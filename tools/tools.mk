@@ -1,0 +1,40 @@
+# =============================================================================
+# tools.mk : simulator and synthesis commands for the Makefile
+# =============================================================================
+
+# Commands that make check-tools looks for
+TOOL_COMMANDS := poppy gatesyn
+
+# -----------------------------------------------------------------------------
+# Simulator
+# -----------------------------------------------------------------------------
+SIM_CMD   := poppy sim
+SIM_FLAGS := --threads 1 --build-threads 1
+
+# Compile and run one test. The design under test starts from random two-state
+# values drawn from SEED, while the testbench keeps four states.
+#   $(call sim_run,FILELIST,TOP,DUT_MODULE,EXTRA_ARGS)
+sim_run = $(SIM_CMD) $(SIM_FLAGS) -f $(1) --top $(2) --seed $(SEED) \
+  --two-state=random:$(SEED) --two-state-module $(3) $(4)
+
+# Compile a testbench without running it
+#   $(call sim_compile,FILELIST,TOP)
+sim_compile = $(SIM_CMD) $(SIM_FLAGS) -f $(1) --top $(2) --lint-only
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+SYN_CMD     := gatesyn
+SYN_SCRIPT  := tools/synth.tcl
+SYN_SUMMARY := python3 tools/syn_summary.py
+ELAB_CHECK  := python3 tools/elab_check.py
+
+# Structural read of the whole design: latches, loops, undriven and multiply
+# driven nets are refused.
+#   $(call elab_run,RECORD,TOP,FILELIST)
+elab_run = $(SYN_CMD) --run-record $(1) lint --top $(2) --rules chip \
+  --no-latches -f $(3)
+
+# Synthesis by script, with the settings passed in the environment.
+#   $(call syn_run,RECORD)
+syn_run = $(SYN_CMD) --run-record $(1) $(SYN_SCRIPT)
