@@ -1,0 +1,61 @@
+// =============================================================================
+// tb_axis_source.sv : AXI4-Stream source with random idle gaps
+// =============================================================================
+
+module tb_axis_source
+  import hdo_pkg::*;
+  import tb_top_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input int unsigned seed,
+    input int unsigned gap_percent,
+
+    output logic               tvalid,
+    input  logic               tready,
+    output logic [ BEAT_W-1:0] tdata,
+    output logic               tlast,
+    output logic [TUSER_W-1:0] tuser,
+
+    output logic idle
+);
+
+  beat_t           queue        [$];
+  longint unsigned random_state;
+
+  function automatic void queue_beat(input beat_t beat);
+    queue.push_back(beat);
+  endfunction
+
+  // Beats not yet presented are dropped when the peers are reset
+  function automatic void flush();
+    queue.delete();
+  endfunction
+
+  assign idle = queue.size() == 0 && !tvalid;
+
+  // Present the next beat after a handshake or an idle cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tvalid       <= 1'b0;
+      tdata        <= '0;
+      tlast        <= 1'b0;
+      tuser        <= '0;
+      random_state <= random_seed(seed, 1);
+    end else begin
+      random_state <= random_next(random_state);
+      if (!tvalid || tready) begin
+        if (queue.size() != 0 && !random_chance(random_state, gap_percent)) begin
+          tvalid <= 1'b1;
+          tdata  <= queue[0].data;
+          tlast  <= queue[0].last;
+          tuser  <= queue[0].user;
+          void'(queue.pop_front());
+        end else begin
+          tvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule
