@@ -106,9 +106,12 @@ is low while it waits. From the admission of a frame's first beat through its
 last beat, ``s_axis_tready`` is high in every cycle, so a frame is never stalled
 halfway.
 
-A beat that arrives outside a frame without start of frame set is discarded and
-counted in BEATS_DISCARDED. This is the state after reset and after a frame
-that ended in an error, until the next start of frame.
+A beat that arrives outside a frame without start of frame set is discarded.
+This is the state after reset and after a frame that ended in an error, until
+the next start of frame. BEATS_DISCARDED counts every discarded beat: beats
+outside a frame, beats after a missing TLAST through the next TLAST, the beats
+after the first of a frame with a configuration error, and the rest of a frame
+cut by an abort.
 
 3.4 Frame errors
 ----------------
@@ -132,7 +135,8 @@ base + budget > 1,024                        Configuration error, as above
 ===========================================  ====================================
 
 A start of frame that arrives while beats are being discarded ends the discard
-and begins a new frame. Slot parameters are valid when 1 ≤ k ≤ 64,
+and begins a new frame. A frame with a configuration error is not length
+checked. Slot parameters are valid when 1 ≤ k ≤ 64,
 k ≤ n ≤ 128 and 1 ≤ d ≤ n − k + 1.
 
 4 Result stream
@@ -296,9 +300,10 @@ Pattern table     256     Lane q at [30q+29:30q]: [23:0] data, [28:24]
 -------
 
 The registers are 32 bits wide at word-aligned byte addresses, listed in the
-following table. A read of an unmapped address returns zero with PSLVERR, and
-a write to one is ignored with PSLVERR. Writes to read-only registers are
-ignored without error. A write updates only the bytes whose PSTRB bit is set.
+following table. PADDR[1:0] are ignored. A read of an unmapped address returns
+zero with PSLVERR, and a write to one is ignored with PSLVERR. Writes to
+read-only registers are ignored without error. Write-only registers and
+reserved bits read as zero. A write updates only the bytes whose PSTRB bit is set.
 
 =======  ==================  ======  ==========  =================================
 Offset   Name                Access  Reset       Content
@@ -336,19 +341,22 @@ Offset   Name                Access  Reset       Content
 0x074    IRQ_ENABLE          RW      0           Same bits as IRQ_STATUS
 =======  ==================  ======  ==========  =================================
 
-Registers marked WC are cleared by any write with a nonzero PSTRB. Counters of
-16 bits saturate at 0xFFFF, and the others are 32 bits and wrap.
+Registers marked WC are cleared by any write with a nonzero PSTRB.
+ECC_CORRECTED and ECC_UNCORRECTABLE are 16 bits wide and saturate at 0xFFFF.
+JOBS_ADMITTED, RESULTS, ERRORS and BEATS_DISCARDED are 32 bits wide and wrap.
 
 7.2 Field rules
 ---------------
 
 * CONFIG.MAG_BITS accepts 3, 4 and 5. A write of another value gets PSLVERR and
-  leaves the whole register unchanged.
+  leaves the whole register unchanged. A write whose PSTRB[0] is clear does not
+  check MAG_BITS.
 * SLOTx_GEOM and SLOTx_BASE can be written only while the slot is disabled.
   Other writes get PSLVERR and change nothing. ENABLE can be written at any
   time and affects only jobs admitted afterwards.
 * STATUS.SLOTx_LOAD is set from the admission of a job on that slot until its
-  working-array load has finished.
+  working-array load has finished. A job with a configuration error has no
+  load and does not set it.
 * MEM_ADDR.MEMORY selects slot 0 (0), slot 1 (1) or the pattern table (2). For a
   generator, ADDRESS is the row (0 to 63); for the pattern table it is the word
   (0 to 255).
@@ -361,7 +369,8 @@ Registers marked WC are cleared by any write with a nonzero PSTRB. Counters of
 A write to MEM_CMD with exactly one of WRITE and READ set starts a memory
 access, and PREADY stays low until it has finished. A write stores MEM_DATA with
 fresh check bits. A read loads the corrected data into MEM_DATA and sets
-MEM_STATUS. APB reads do not enter the ECC log or counters. MEM_CMD gets PSLVERR
+MEM_STATUS, which for a pattern word is the OR of its four lanes. MEM_STATUS
+holds the outcome of the last APB read. APB reads do not enter the ECC log or counters. MEM_CMD gets PSLVERR
 and does nothing when both or neither bit is set, when MEMORY is 3, when ADDRESS
 is out of range, or for a generator write while that slot is enabled or has a
 load pending.
@@ -419,7 +428,8 @@ and pattern memory are only raised on a job without an earlier cause.
 A corrected or uncorrectable read by the decoder is an ECC event. It
 increments ECC_CORRECTED or ECC_UNCORRECTABLE, sets the matching IRQ_STATUS
 bit and overwrites ECC_LOG, whose ADDRESS is the generator row or the pattern
-entry number (0 to 1,023). Memory contents are never rewritten by the
+entry number (0 to 1,023). A pattern syndrome {p, s} occupies SYNDROME[5:0],
+and SYNDROME[8:6] is zero. Memory contents are never rewritten by the
 hardware.
 
 Generator events are committed in row order during the load. Pattern events
@@ -427,9 +437,15 @@ are committed in pattern order, and only for the patterns that the search
 examines: patterns 0 to s when candidate s is certified, patterns 0 to u when
 pattern u is the first uncorrectable one and no candidate before it is
 certified, and every pattern of the budget otherwise. Events of later patterns
-are dropped, so the log never depends on pipeline depth or APB timing. When
+are dropped, so the set of events never depends on pipeline depth or APB
+timing. The order between the pattern events of one job and the load events of
+the next is not fixed, so the final ECC_LOG can depend on timing when both
+occur, while the counters do not. When
 several events commit in one cycle, ECC_LOG keeps the one of the highest
-pattern number.
+pattern number, and a pattern event is kept over a generator event. The
+counters and ECC_LOG show an event at most two cycles after it is committed.
+When a clearing write meets an event in the same cycle, the event wins: it is
+counted after the clear, and it sets its IRQ_STATUS bit and ECC_LOG.VALID.
 
 An uncorrectable pattern u ends the job with a pattern-memory error unless a
 candidate before u is certified. Candidate u and later ones are not scored.
@@ -451,7 +467,8 @@ flight then ends. Results already committed to the result FIFO, including one
 that is partly sent, are sent unchanged. Every other job in flight gets exactly
 one aborted result, in job order, as FIFO space allows. A frame that is partly
 received is discarded through its TLAST, and a first beat held for admission
-is kept. STATUS.ABORT_PENDING is set until the last aborted result is
+is kept. The working-array load of an aborted job stops, and rows not yet read
+log no ECC event. STATUS.ABORT_PENDING is set until the last aborted result is
 committed, then ABORT_DONE is raised and admission resumes. A second abort
 while one is pending changes nothing. An abort with no job in flight completes
 at once.

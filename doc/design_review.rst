@@ -1,0 +1,140 @@
+==========================
+Hondo-OSD design review
+==========================
+
+1 Findings
+==========
+
+The plan was reviewed against the requirements before design work started, by
+working concrete cases through it. Every finding that could be shown with a
+failing case is listed in the following table with the fix now in the design
+and the test or run that covers it. A test marked *planned* is not yet in the
+suite, and the finding stays open until it is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - With one forwarded pivot, the reduction loop holds a 128-to-1 column
+       select, a 64-row bit select, the correction and a find-first, about
+       2.5 to 3.5 ns at the slow corner. Two cycles a column push the rate to
+       about 338 cycles a frame.
+     - High
+     - Column extract, correction for the two outstanding pivots, and a last
+       stage that computes the find-first for both values of the late bit, so
+       the loop is one find-first and a mux. The loop is synthesized alone.
+     - Loop synthesis (``make synth TOP=hdo_gje_pivot``); one column a cycle
+       in the reduction unit test
+   * - R2
+     - Back-to-back APB pattern commands take one port cycle in two, so a
+       search takes 512 cycles and the latency reaches about 1,030 cycles.
+     - Medium
+     - Decoder reads have priority and APB gets a port cycle at most once in
+       16 cycles, with PREADY low until then.
+     - Latency and rate run with APB memory traffic (*planned*)
+   * - R3
+     - The working array (8,192 bits) and the window banks (2 x 3,200 bits)
+       must be flops, so the block holds about 25,000 flops and is past
+       40,000 cells.
+     - Medium
+     - Listed as flop arrays; layout runs at a reduced size or unit by unit.
+     - ``make synth`` cell and flop report (*planned*)
+   * - R4
+     - Patterns 0 to 3 give λ = 30, 45, 40, 80. A compare that takes the group
+       minimum first reports no runner-up instead of 40.
+     - High
+     - The compare works in pattern order and keeps the runner-up as of each
+       lane.
+     - ``golay_runner`` case, model unit test
+   * - R5
+     - Pattern 0 is certified, but groups 1 and 2 have already passed the
+       compare and set a runner-up before the verdict returns.
+     - High
+     - Each new best carries its own runner-up to the stop unit, and a stop
+       freezes the job at that pattern.
+     - ``golay_runner`` case (certification at pattern 0, mid-group, last group)
+   * - R6
+     - BGWG for frame N used the pivot list of frame N+1, which is being
+       reduced, and certified a candidate that the rule rejects.
+     - High
+     - Re-encoding stores a 128-bit MRB mask per context.
+     - ``mixed_codes`` case
+   * - R7
+     - At B = 3 the coarse metric prefers a codeword that is not ML on the
+       delivered values, so a certified frame differs from exhaustive ML.
+     - Medium
+     - Only ranking uses B bits. Metric and stop rules use the full magnitude,
+       and BGWG sums floor values over its tail.
+     - ``golay_mag_bits`` case; certified-equals-ML model tests at B = 3, 4, 5
+   * - R8
+     - A corrected pattern error read just before a stop is logged in one run
+       and not in another, depending on APB timing.
+     - Medium
+     - Pattern ECC events travel with their group and commit in pattern order,
+       only up to the stop point.
+     - Error past a stop point (*planned*)
+   * - R9
+     - Reset after beat 6 of 16 while the source goes on makes beat 7 a first
+       beat and returns a result for a job nobody sent.
+     - Medium
+     - Start of frame on TUSER; beats are discarded until one after reset.
+     - Reset in mid-traffic (*planned*)
+   * - R10
+     - A persistent double-bit error also fails the next job on the same word,
+       although the next job must decode correctly without reset.
+     - Medium
+     - No state survives the failed job, and the specification gives the
+       software repair sequence.
+     - Double error, other slot, repair (*planned*)
+
+2 Second review
+===============
+
+A second reading of the plan against the requirements gave the cases in the
+following table. Each held for the plan, and each is settled in the
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A start of frame inside a frame while job Z reprocesses and frame A is
+       being received is either lost or takes Z's context and overwrites the
+       symbols that Z is scored against.
+     - High
+     - The beat is held in a one-beat register with ``s_axis_tready`` low until
+       the admission rule allows it. The older frame ends with a length error.
+     - ``sof_while_busy`` case
+   * - S2
+     - An asynchronous reset clears the flops behind a RAM's address and write
+       enable with different delays, so a valid word with valid check bits can
+       land in another row.
+     - High
+     - Flops that drive RAM pins are reset synchronously from a reset that is
+       synchronized in both directions, so they never change between edges.
+     - RAM pin checker in every test; reset during a memory write (*planned*)
+   * - S3
+     - A job with a double-bit generator error and an early TLAST reports the
+       cause that was detected first, which depends on input gaps.
+     - Medium
+     - Causes have a fixed priority, and a job always completes its load, so
+       its ECC events are always logged.
+     - Two causes with and without input gaps (*planned*)
+   * - S4
+     - A corrected error in the certifying pattern is never logged, because
+       events are committed only before the stop point.
+     - Medium
+     - Events are committed for patterns 0 to s inclusive when s is certified.
+     - Corrected error in the certifying pattern (*planned*)
