@@ -1,4 +1,5 @@
 -f rtl/hdo.f
+-f rtl/hdo_sva.f
 dv/tb/tb_top_pkg.sv
 dv/tb/tb_axis_source.sv
 dv/tb/tb_axis_sink.sv
