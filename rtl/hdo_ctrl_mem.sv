@@ -132,8 +132,8 @@ module hdo_ctrl_mem
   logic                   load_issue;
   logic                   load_issue_last;
   logic        [RAMS-1:0] apb_take;
-  logic                   load_valid_s4;
-  logic                   load_last_s4;
+  logic                   load_valid_s5;
+  logic                   load_last_s5;
   logic                   load_uncorrectable;
 
   assign queue_pop       = (load_state == LOAD_IDLE) && (queue_count != '0) && !ctrl_all_flush;
@@ -158,7 +158,7 @@ module hdo_ctrl_mem
           end
         end
         LOAD_DRAIN: begin
-          if (load_valid_s4 && load_last_s4) begin
+          if (load_valid_s5 && load_last_s5) begin
             load_state <= LOAD_IDLE;
           end
         end
@@ -194,7 +194,7 @@ module hdo_ctrl_mem
       load_error <= 1'b0;
     end else if (queue_pop) begin
       load_error <= 1'b0;
-    end else if (load_valid_s4 && load_uncorrectable) begin
+    end else if (load_valid_s5 && load_uncorrectable) begin
       load_error <= 1'b1;
     end
   end
@@ -202,7 +202,7 @@ module hdo_ctrl_mem
   // Start and done pulses
   logic load_finish;
 
-  assign load_finish = (load_state == LOAD_DRAIN) && load_valid_s4 && load_last_s4;
+  assign load_finish = (load_state == LOAD_DRAIN) && load_valid_s5 && load_last_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -338,13 +338,16 @@ module hdo_ctrl_mem
   logic [SLOTS-1:0]                 slot_load_s1;
   logic [SLOTS-1:0]                 slot_load_s2;
   logic [SLOTS-1:0]                 slot_load_s3;
+  logic [SLOTS-1:0]                 slot_load_s4;
   logic [SLOTS-1:0]                 slot_apb_s1;
   logic [SLOTS-1:0]                 slot_apb_s2;
   logic [SLOTS-1:0]                 slot_apb_s3;
-  logic [SLOTS-1:0][GEN_DATA_W-1:0] slot_data_s3;
-  logic [SLOTS-1:0]                 slot_corrected_s3;
-  logic [SLOTS-1:0]                 slot_uncorrectable_s3;
-  logic [SLOTS-1:0][ GEN_SYN_W-1:0] slot_syndrome_s3;
+  logic [SLOTS-1:0]                 slot_apb_s4;
+  logic [SLOTS-1:0][GEN_CODE_W-1:0] slot_code_s3;
+  logic [SLOTS-1:0][GEN_DATA_W-1:0] slot_data_s4;
+  logic [SLOTS-1:0]                 slot_corrected_s4;
+  logic [SLOTS-1:0]                 slot_uncorrectable_s4;
+  logic [SLOTS-1:0][ GEN_SYN_W-1:0] slot_syndrome_s4;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_ram
     logic slot_load_issue;
@@ -371,16 +374,28 @@ module hdo_ctrl_mem
         slot_load_s1[slot] <= 1'b0;
         slot_load_s2[slot] <= 1'b0;
         slot_load_s3[slot] <= 1'b0;
+        slot_load_s4[slot] <= 1'b0;
         slot_apb_s1[slot]  <= 1'b0;
         slot_apb_s2[slot]  <= 1'b0;
         slot_apb_s3[slot]  <= 1'b0;
+        slot_apb_s4[slot]  <= 1'b0;
       end else begin
         slot_load_s1[slot] <= slot_load_issue && !ctrl_all_flush;
         slot_load_s2[slot] <= slot_load_s1[slot] && !ctrl_all_flush;
         slot_load_s3[slot] <= slot_load_s2[slot] && !ctrl_all_flush;
+        slot_load_s4[slot] <= slot_load_s3[slot] && !ctrl_all_flush;
         slot_apb_s1[slot]  <= apb_take[slot] && !apb_write;
         slot_apb_s2[slot]  <= slot_apb_s1[slot];
         slot_apb_s3[slot]  <= slot_apb_s2[slot];
+        slot_apb_s4[slot]  <= slot_apb_s3[slot];
+      end
+    end
+
+    // The macro output is registered before the syndrome, because its wires
+    // run across the die and the syndrome is a 137-input parity tree.
+    always_ff @(posedge clk) begin
+      if (slot_load_s2[slot] || slot_apb_s2[slot]) begin
+        slot_code_s3[slot] <= slot_rdata_s2[slot];
       end
     end
 
@@ -388,12 +403,12 @@ module hdo_ctrl_mem
         .DATA_W(GEN_DATA_W)
     ) u_dec (
         .clk          (clk),
-        .enable       (slot_load_s2[slot] || slot_apb_s2[slot]),
-        .code         (slot_rdata_s2[slot]),
-        .data         (slot_data_s3[slot]),
-        .corrected    (slot_corrected_s3[slot]),
-        .uncorrectable(slot_uncorrectable_s3[slot]),
-        .syndrome     (slot_syndrome_s3[slot])
+        .enable       (slot_load_s3[slot] || slot_apb_s3[slot]),
+        .code         (slot_code_s3[slot]),
+        .data         (slot_data_s4[slot]),
+        .corrected    (slot_corrected_s4[slot]),
+        .uncorrectable(slot_uncorrectable_s4[slot]),
+        .syndrome     (slot_syndrome_s4[slot])
     );
   end
 
@@ -425,24 +440,26 @@ module hdo_ctrl_mem
   // ---------------------------------------------------------------------------
   // Working-array load output
   // ---------------------------------------------------------------------------
-  logic [GEN_DATA_W-1:0] load_data_s3;
-  logic                  load_corrected_s3;
-  logic                  load_uncorrectable_s3;
-  logic [ GEN_SYN_W-1:0] load_syndrome_s3;
+  logic [GEN_DATA_W-1:0] load_data_s4;
+  logic                  load_corrected_s4;
+  logic                  load_uncorrectable_s4;
+  logic [ GEN_SYN_W-1:0] load_syndrome_s4;
   logic [      NMAX-1:0] length_mask;
   logic [     ROW_W-1:0] load_row_s1;
   logic [     ROW_W-1:0] load_row_s2;
   logic [     ROW_W-1:0] load_row_s3;
+  logic [     ROW_W-1:0] load_row_s4;
   logic                  load_last_s1;
   logic                  load_last_s2;
   logic                  load_last_s3;
-  logic                  load_valid_s3;
+  logic                  load_last_s4;
+  logic                  load_valid_s4;
 
-  assign load_valid_s3         = |slot_load_s3;
-  assign load_data_s3          = slot_data_s3[load_slot];
-  assign load_corrected_s3     = slot_corrected_s3[load_slot];
-  assign load_uncorrectable_s3 = slot_uncorrectable_s3[load_slot];
-  assign load_syndrome_s3      = slot_syndrome_s3[load_slot];
+  assign load_valid_s4         = |slot_load_s4;
+  assign load_data_s4          = slot_data_s4[load_slot];
+  assign load_corrected_s4     = slot_corrected_s4[load_slot];
+  assign load_uncorrectable_s4 = slot_uncorrectable_s4[load_slot];
+  assign load_syndrome_s4      = slot_syndrome_s4[load_slot];
 
   for (genvar index = 0; index < NMAX; index++) begin : g_length_mask
     assign length_mask[index] = load_n > N_W'(index);
@@ -460,42 +477,44 @@ module hdo_ctrl_mem
     load_last_s2 <= load_last_s1;
     load_row_s3  <= load_row_s2;
     load_last_s3 <= load_last_s2;
+    load_row_s4  <= load_row_s3;
+    load_last_s4 <= load_last_s3;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      load_valid_s4 <= 1'b0;
+      load_valid_s5 <= 1'b0;
     end else begin
-      load_valid_s4 <= load_valid_s3 && !ctrl_all_flush;
+      load_valid_s5 <= load_valid_s4 && !ctrl_all_flush;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (load_valid_s3) begin
-      ctrl_gje_load_row  <= load_row_s3;
-      load_last_s4       <= load_last_s3;
-      load_uncorrectable <= load_uncorrectable_s3;
+    if (load_valid_s4) begin
+      ctrl_gje_load_row  <= load_row_s4;
+      load_last_s5       <= load_last_s4;
+      load_uncorrectable <= load_uncorrectable_s4;
     end
   end
 
   // No enable here, to keep the valid bit off the load of 128 data flops
   always_ff @(posedge clk) begin
-    ctrl_gje_load_data <= load_data_s3[NMAX-1:0] & length_mask;
+    ctrl_gje_load_data <= load_data_s4[NMAX-1:0] & length_mask;
   end
 
-  assign ctrl_gje_load_valid = load_valid_s4;
+  assign ctrl_gje_load_valid = load_valid_s5;
 
   // Row events in row order, one a cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mem_regs_ecc <= '0;
     end else begin
-      mem_regs_ecc.valid         <= load_valid_s3 && !ctrl_all_flush &&
-          (load_corrected_s3 || load_uncorrectable_s3);
-      mem_regs_ecc.uncorrectable <= load_uncorrectable_s3;
+      mem_regs_ecc.valid         <= load_valid_s4 && !ctrl_all_flush &&
+          (load_corrected_s4 || load_uncorrectable_s4);
+      mem_regs_ecc.uncorrectable <= load_uncorrectable_s4;
       mem_regs_ecc.memory <= load_slot ? MEM_SLOT1 : MEM_SLOT0;
-      mem_regs_ecc.address <= ECC_ADDR_W'(load_row_s3);
-      mem_regs_ecc.syndrome <= load_syndrome_s3;
+      mem_regs_ecc.address <= ECC_ADDR_W'(load_row_s4);
+      mem_regs_ecc.syndrome <= load_syndrome_s4;
     end
   end
 
@@ -605,10 +624,10 @@ module hdo_ctrl_mem
     mem_regs_corrected     = 1'b0;
     mem_regs_uncorrectable = 1'b0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (slot_apb_s3[slot]) begin
-        mem_regs_rdata         = slot_data_s3[slot];
-        mem_regs_corrected     = slot_corrected_s3[slot];
-        mem_regs_uncorrectable = slot_uncorrectable_s3[slot];
+      if (slot_apb_s4[slot]) begin
+        mem_regs_rdata         = slot_data_s4[slot];
+        mem_regs_corrected     = slot_corrected_s4[slot];
+        mem_regs_uncorrectable = slot_uncorrectable_s4[slot];
       end
     end
     if (pattern_apb_s3) begin
@@ -620,6 +639,6 @@ module hdo_ctrl_mem
     end
   end
 
-  assign mem_regs_done = apb_write_done || (|slot_apb_s3) || pattern_apb_s3;
+  assign mem_regs_done = apb_write_done || (|slot_apb_s4) || pattern_apb_s3;
 
 endmodule

@@ -22,7 +22,9 @@ module hdo_metric_tree #(
   // Tree shape
   // ---------------------------------------------------------------------------
   // Each stage adds groups of operands as a carry-save tree and ends in one
-  // short carry-propagate add, so only the partial sums are registered.
+  // short carry-propagate add, so only the partial sums are registered. The
+  // sum flops have no enable, because out_valid qualifies them and an enable
+  // would put the valid bit's fan-out on every data flop.
   localparam int GROUP1 = 8;
   localparam int GROUP2 = 4;
   localparam int COUNT1 = (INPUTS + GROUP1 - 1) / GROUP1;
@@ -91,9 +93,7 @@ module hdo_metric_tree #(
     end
 
     always_ff @(posedge clk) begin
-      if (in_valid) begin
-        partial_s1[group] <= sum;
-      end
+      partial_s1[group] <= sum;
     end
   end
 
@@ -128,9 +128,7 @@ module hdo_metric_tree #(
     end
 
     always_ff @(posedge clk) begin
-      if (valid_s1) begin
-        partial_s2[group] <= sum;
-      end
+      partial_s2[group] <= sum;
     end
   end
 
@@ -161,9 +159,7 @@ module hdo_metric_tree #(
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s2) begin
-      sum_s3 <= sum3;
-    end
+    sum_s3 <= sum3;
   end
 
   assign out_sum = sum_s3;

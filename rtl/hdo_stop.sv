@@ -110,6 +110,55 @@ module hdo_stop
   end
 
   // ---------------------------------------------------------------------------
+  // Stage 1: context banks
+  // ---------------------------------------------------------------------------
+  // The banks are read here rather than in stage 2, which keeps the context
+  // bit's fan-out out of the tail trees. A bank is stable for the whole job.
+  logic                             beat_ctx;
+  logic [      NMAX-1:0]            beat_hd;
+  logic [      NMAX-1:0][MAG_W-1:0] beat_mag;
+  logic [      NMAX-1:0][POS_W-1:0] beat_rank_of;
+  logic [      NMAX-1:0]            beat_mrb;
+  logic [MAG_BITS_W-1:0]            floor_shift;
+  logic [     MAG_W-1:0]            floor_mask;
+  logic [      NMAX-1:0]            in_code;
+  logic [      NMAX-1:0][MAG_W-1:0] floor_mag;
+  logic [      NMAX-1:0]            outside;
+
+  assign beat_ctx     = metric_stop_group.token.ctx;
+  assign beat_hd      = ingest_all_hd[beat_ctx];
+  assign beat_mag     = ingest_all_mag[beat_ctx];
+  assign beat_rank_of = rank_all_rank_of[beat_ctx];
+  assign beat_mrb     = reenc_stop_mrb[beat_ctx];
+
+  // Clear the magnitude bits below the ranking resolution
+  assign floor_shift  = MAG_BITS_W'(MAG_W) - metric_stop_group.token.desc.mag_bits;
+  assign floor_mask   = {MAG_W{1'b1}} << floor_shift;
+
+  // Positions past n count neither in the tail sum nor in the position test
+  always_comb begin
+    for (int pos = 0; pos < NMAX; pos++) begin
+      in_code[pos]   = N_W'(pos) < code_n;
+      floor_mag[pos] = in_code[pos] ? (beat_mag[pos] & floor_mask) : '0;
+      outside[pos]   = in_code[pos] && !beat_mrb[pos] && (beat_mag[pos] != '0);
+    end
+  end
+
+  logic [NMAX-1:0]            hd_s1;
+  logic [NMAX-1:0][MAG_W-1:0] floor_mag_s1;
+  logic [NMAX-1:0][POS_W-1:0] rank_of_s1;
+  logic [NMAX-1:0]            outside_s1;
+
+  always_ff @(posedge clk) begin
+    if (metric_stop_valid) begin
+      hd_s1        <= beat_hd;
+      floor_mag_s1 <= floor_mag;
+      rank_of_s1   <= beat_rank_of;
+      outside_s1   <= outside;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Final best of each context
   // ---------------------------------------------------------------------------
   // Captured as the last beat enters, because the next job's last beat can
@@ -135,35 +184,6 @@ module hdo_stop
   // ---------------------------------------------------------------------------
   // Stage 2: tail membership and BGWG position test
   // ---------------------------------------------------------------------------
-  logic                             beat_ctx;
-  logic [      NMAX-1:0]            beat_hd;
-  logic [      NMAX-1:0][MAG_W-1:0] beat_mag;
-  logic [      NMAX-1:0][POS_W-1:0] beat_rank_of;
-  logic [      NMAX-1:0]            beat_mrb;
-  logic [      NMAX-1:0]            in_code;
-  logic [      NMAX-1:0]            mag_nonzero;
-  logic [MAG_BITS_W-1:0]            floor_shift;
-  logic [     MAG_W-1:0]            floor_mask;
-  logic [      NMAX-1:0][MAG_W-1:0] floor_mag;
-
-  assign beat_ctx     = group_s1.token.ctx;
-  assign beat_hd      = ingest_all_hd[beat_ctx];
-  assign beat_mag     = ingest_all_mag[beat_ctx];
-  assign beat_rank_of = rank_all_rank_of[beat_ctx];
-  assign beat_mrb     = reenc_stop_mrb[beat_ctx];
-
-  // Clear the magnitude bits below the ranking resolution
-  assign floor_shift  = MAG_BITS_W'(MAG_W) - group_s1.token.desc.mag_bits;
-  assign floor_mask   = {MAG_W{1'b1}} << floor_shift;
-
-  always_comb begin
-    for (int pos = 0; pos < NMAX; pos++) begin
-      in_code[pos]     = N_W'(pos) < group_s1.token.desc.slot_param.n;
-      mag_nonzero[pos] = |beat_mag[pos];
-      floor_mag[pos]   = beat_mag[pos] & floor_mask;
-    end
-  end
-
   logic [LANES-1:0][NMAX-1:0] differs;
   logic [LANES-1:0][NMAX-1:0] in_tail;
   logic [LANES-1:0][NMAX-1:0] tail_agree;
@@ -171,12 +191,12 @@ module hdo_stop
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      differs[lane] = cw_s1[lane] ^ beat_hd;
+      differs[lane] = cw_s1[lane] ^ hd_s1;
       for (int pos = 0; pos < NMAX; pos++) begin
-        in_tail[lane][pos] = in_code[pos] && (N_W'(beat_rank_of[pos]) >= threshold_s1[lane]);
+        in_tail[lane][pos] = N_W'(rank_of_s1[pos]) >= threshold_s1[lane];
       end
       tail_agree[lane] = in_tail[lane] & ~differs[lane];
-      violation[lane]  = |(differs[lane] & ~beat_mrb & ~in_tail[lane] & mag_nonzero);
+      violation[lane]  = |(differs[lane] & outside_s1 & ~in_tail[lane]);
     end
   end
 
@@ -194,7 +214,7 @@ module hdo_stop
         .rst_n    (rst_n),
         .in_valid (valid_s1 && lane_s1[lane].valid && compare_s1[lane].new_best),
         .in_select(tail_agree[lane]),
-        .in_value (floor_mag),
+        .in_value (floor_mag_s1),
         .out_valid(tail_valid_s4[lane]),
         .out_sum  (tail_sum_s4[lane])
     );
