@@ -12,6 +12,9 @@ set io_min_delay 20
 # -----------------------------------------------------------------------------
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# Setup margin for clock skew and jitter, about 5 % of the period
+set_clock_uncertainty -setup 83 [get_clocks clk]
+
 # -----------------------------------------------------------------------------
 # Ports
 # -----------------------------------------------------------------------------

@@ -192,13 +192,13 @@ module tb_gje;
 
   // Ranks 0 to n-1 shuffled, the rest of the bank filled with the unused positions
   function automatic void random_perm();
-    int swap;
-    int held;
+    logic [POS_W-1:0] swap;
+    int               held;
     for (int rank = 0; rank < NMAX; rank++) begin
       job_perm[rank] = rank;
     end
     for (int rank = job_n - 1; rank > 0; rank--) begin
-      swap           = below(rank + 1);
+      swap           = POS_W'(below(rank + 1));
       held           = job_perm[rank];
       job_perm[rank] = job_perm[swap];
       job_perm[swap] = held;
