@@ -236,6 +236,9 @@ n − t to n − 1, M = Σ m[p] over the frame, and MRB the set of pivot columns
 
 Both tests are strict, so a certified codeword is the unique minimum of λ over
 the whole code, and the test uses the magnitudes as delivered whatever B is.
+Exhaustive ML, against which certified results are checked, is the codeword of
+minimum λ over the whole code computed on m, with ties going to the lowest
+message.
 
 5.7 Exhaustion. When no candidate is certified, the result is the best after
 pattern budget − 1, and PATTERNS is the budget.
@@ -259,8 +262,8 @@ The table holds 1,024 entries of 24 bits in 256 words of four. Entry e is lane
 e mod 4 of word e/4. A slot uses entries base to base + budget − 1, and base is
 a multiple of 4. Mask bit j selects window row j, so bit 0 is the least
 reliable MRB position. Bits at or above W are ignored. The entries are meant to
-be ordered by falling probability, as produced by the sizing method of the
-thesis (section 3.1.4.4).
+be ordered by falling probability (thesis section 3.1.4.4), and the budget of
+a code is chosen against an allowed loss of coding gain (thesis section 3.2).
 
 6.3 SECDED code
 ---------------
