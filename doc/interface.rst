@@ -528,5 +528,7 @@ Reset during an APB memory write               Section 11
 For an (128, 64) frame at a budget of 1,024 patterns with stopping off, the
 result's last beat leaves at most 640 cycles after the frame's last input beat,
 and frames are sustained at one per 300 cycles, with the result stream always
-ready and without APB memory traffic. With stopping on, a job ends within a few
-cycles of its certifying pattern.
+ready. Both figures also hold with continuous APB memory traffic, which takes
+at most one port cycle in 16 from the decoder. With stopping on, the search
+ends at the certifying pattern, and the patterns already in the pipeline are
+discarded.

@@ -50,6 +50,9 @@ class JobWord:
     tag: int
 
     def tuser(self):
+        if not (0 <= self.slot <= 1 and 1 <= self.budget <= 1024
+                and 0 <= self.stop <= 3 and 0 <= self.tag <= 0xFF):
+            raise ValueError(f"job word field out of range: {self}")
         return (
             1
             | (self.slot << 1)
