@@ -42,16 +42,20 @@ module tb_apb_master
   assign busy  = requested != completed;
   assign pprot = 3'b000;
 
-  // Called on the falling edge, so the request is seen at one rising edge
-  task automatic transfer(input logic write, input logic [APB_ADDR_W-1:0] addr,
-                          input logic [APB_DATA_W-1:0] data, input logic [APB_STRB_W-1:0] strb,
-                          output logic [APB_DATA_W-1:0] read_data, output logic error);
-    @(negedge clk);
+  // Called on the falling edge, so the setup phase starts at the next rising
+  // edge. The caller waits with collect.
+  function automatic void post(input logic write, input logic [APB_ADDR_W-1:0] addr,
+                               input logic [APB_DATA_W-1:0] data,
+                               input logic [APB_STRB_W-1:0] strb);
     request_write = write;
     request_addr  = addr;
     request_data  = data;
     request_strb  = write ? strb : '0;
     requested++;
+  endfunction
+
+  // A reset drops the transfer, which then ends with the reset response
+  task automatic collect(output logic [APB_DATA_W-1:0] read_data, output logic error);
     while (completed != requested) @(negedge clk);
     read_data = response_data;
     error     = response_error;

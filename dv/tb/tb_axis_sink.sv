@@ -28,16 +28,36 @@ module tb_axis_sink
   int unsigned                                      beats;
   logic            [MaxResultBeats-1:0][BEAT_W-1:0] words;
 
-  assign beat_accepted = tvalid && tready;
+  // Hold control. The sequencer sets the limit, and only the process below
+  // counts accepted beats, so each variable has one writer.
+  bit                                               hold = 0;
+  longint unsigned                                  hold_limit = 0;
+  longint unsigned                                  beats_taken = 0;
+  longint unsigned                                  taken_next;
 
-  // Random ready
+  assign beat_accepted = tvalid && tready;
+  assign taken_next    = beats_taken + longint'(beat_accepted);
+
+  // Let the given number of beats through, then keep TREADY low
+  function automatic void hold_after(input int unsigned count);
+    hold       = 1;
+    hold_limit = beats_taken + longint'(count);
+  endfunction
+
+  function automatic void release_hold();
+    hold = 0;
+  endfunction
+
+  // Random ready, or held
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tready       <= 1'b0;
       random_state <= random_seed(seed, 2);
     end else begin
       random_state <= random_next(random_state);
-      tready       <= !random_chance(random_state, stall_percent);
+      beats_taken  <= taken_next;
+      if (hold) tready <= taken_next < hold_limit;
+      else tready <= !random_chance(random_state, stall_percent);
     end
   end
 

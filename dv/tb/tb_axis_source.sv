@@ -20,11 +20,18 @@ module tb_axis_source
     output logic idle
 );
 
-  beat_t           queue        [$];
+  beat_t           queue            [$];
   longint unsigned random_state;
+  longint unsigned presented = 0;
+  longint unsigned prompt_until = 0;
 
   function automatic void queue_beat(input beat_t beat);
     queue.push_back(beat);
+  endfunction
+
+  // The next beat is presented at the next chance, without a random gap
+  function automatic void present_next();
+    prompt_until = presented + 1;
   endfunction
 
   // Beats not yet presented are dropped when the peers are reset
@@ -45,8 +52,11 @@ module tb_axis_source
     end else begin
       random_state <= random_next(random_state);
       if (!tvalid || tready) begin
-        if (queue.size() != 0 && !random_chance(random_state, gap_percent)) begin
-          tvalid <= 1'b1;
+        if (queue.size() != 0 && (presented < prompt_until || !random_chance(
+                random_state, gap_percent
+            ))) begin
+          presented <= presented + 1;
+          tvalid    <= 1'b1;
           tdata  <= queue[0].data;
           tlast  <= queue[0].last;
           tuser  <= queue[0].user;

@@ -12,6 +12,8 @@ module tb_top;
   // ---------------------------------------------------------------------------
   localparam int HalfPeriod = 2;
   localparam int ResetCycles = 8;
+  localparam logic [APB_ADDR_W-1:0] MemCmdAddr = 12'h034;
+  localparam logic [APB_DATA_W-1:0] MemCmdWrite = 32'h1;
 
   int unsigned                  seed = 1;
   int unsigned                  src_gap = 20;
@@ -26,7 +28,9 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // Clock, reset and ports
   // ---------------------------------------------------------------------------
-  logic                         clk;
+  // The clock starts low by declaration, because a random start value would
+  // make an edge at time 0, before the first reset.
+  logic                         clk = 1'b0;
   // The bound checker samples reset on the clock to time the synchronizer
   /* verilator lint_off SYNCASYNCNET */
   logic                         rst_n;
@@ -53,15 +57,9 @@ module tb_top;
   logic        [APB_DATA_W-1:0] prdata;
   logic                         pready;
   logic                         pslverr;
-  // Only the bound checker looks at the interrupt
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                         irq;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  initial begin
-    clk = 1'b0;
-    forever #(HalfPeriod) clk = ~clk;
-  end
+  initial forever #(HalfPeriod) clk = ~clk;
 
   // ---------------------------------------------------------------------------
   // Design and components
@@ -251,13 +249,56 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // Commands
   // ---------------------------------------------------------------------------
-  task automatic apb_command(input command_t command);
-    logic  [APB_DATA_W-1:0] read_data;
-    logic                   error;
-    string                  where;
-    where = $sformatf("stim.txt line %0d", command.line);
-    if (command.kind == CMD_WRITE) begin
-      u_apb.transfer(1'b1, command.addr, command.data, command.strb, read_data, error);
+  // Choice of the last run of R2 reads: 0 none yet, 1 first value, 2 second
+  int unsigned either_choice = 0;
+
+  task automatic apb_command(input command_t command, input bit posted = 0);
+    logic [APB_DATA_W-1:0] read_data;
+    logic                  error;
+    if (!posted) @(negedge clk);
+    if (command.kind == CMD_WRITE) u_apb.post(1'b1, command.addr, command.data, command.strb);
+    else u_apb.post(1'b0, command.addr, '0, '0);
+    u_apb.collect(read_data, error);
+    check_response(command, read_data, error);
+  endtask
+
+  function automatic void check_response(input command_t command,
+                                         input logic [APB_DATA_W-1:0] read_data, input logic error);
+    string                        where;
+    logic        [APB_DATA_W-1:0] masked;
+    int unsigned                  choice;
+    where  = $sformatf("stim.txt line %0d", command.line);
+    masked = read_data & command.mask;
+    if (command.kind == CMD_READ_EITHER) begin
+      choice = 0;
+      if (masked === command.data) choice = 1;
+      if (masked === command.other && command.other !== command.data) choice = 2;
+      if (error !== 1'b0) fail($sformatf("%s: read %03h gave PSLVERR", where, command.addr));
+      else if (choice == 0)
+        fail($sformatf(
+             "%s: read %03h gave %08h, masked %08h, expected %08h or %08h under mask %08h",
+             where,
+             command.addr,
+             read_data,
+             masked,
+             command.data,
+             command.other,
+             command.mask
+             ));
+      else if (command.other !== command.data && either_choice != 0 && choice != either_choice)
+        fail($sformatf(
+             "%s: read %03h gave value %0d of two, the reads before it value %0d",
+             where,
+             command.addr,
+             choice,
+             either_choice
+             ));
+      if (command.other !== command.data && choice != 0) begin
+        if (either_choice == 0)
+          $display("%s: read %03h gave value %0d of two", where, command.addr, choice);
+        either_choice = choice;
+      end
+    end else if (command.kind == CMD_WRITE) begin
       if (error !== command.expect_error)
         fail($sformatf(
              "%s: write %03h data %08h strobes %h gave PSLVERR %b, expected %b",
@@ -269,7 +310,6 @@ module tb_top;
              command.expect_error
              ));
     end else begin
-      u_apb.transfer(1'b0, command.addr, '0, '0, read_data, error);
       if (error !== command.expect_error)
         fail($sformatf(
              "%s: read %03h gave PSLVERR %b, expected %b",
@@ -278,7 +318,7 @@ module tb_top;
              error,
              command.expect_error
              ));
-      else if (!command.expect_error && (read_data & command.mask) !== command.data)
+      else if (!command.expect_error && masked !== command.data)
         fail($sformatf(
              "%s: read %03h gave %08h, masked %08h, expected %08h under mask %08h",
              where,
@@ -289,7 +329,7 @@ module tb_top;
              command.mask
              ));
     end
-  endtask
+  endfunction
 
   task automatic flip_bit(input command_t command);
     @(negedge clk);
@@ -310,10 +350,8 @@ module tb_top;
   endtask
 
   // Jobs whose result has not fully left by now are lost, together with the
-  // queued frames, so their expected results are skipped. The next command
-  // starts in the first cycle after reset.
-  task automatic apply_reset(input int unsigned cycles);
-    do @(negedge clk); while (result_valid);
+  // queued frames, so their expected results are skipped.
+  function automatic void assert_reset(input int unsigned cycles);
     rst_n = 1'b0;
     u_source.flush();
     $display("reset at cycle %0d for %0d cycles skips results %0d to %0d", cycle, cycles,
@@ -324,21 +362,99 @@ module tb_top;
     sof_accepted = sof_queued;
     while (job_last_beat.size() > int'(sof_queued)) void'(job_last_beat.pop_back());
     while (job_last_beat.size() < int'(sof_queued)) job_last_beat.push_back(-1);
+  endfunction
+
+  // The next command starts in the first cycle after reset
+  task automatic apply_reset(input int unsigned cycles);
+    do @(negedge clk); while (result_valid);
+    assert_reset(cycles);
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
   endtask
 
+  // The frame and the APB access after RSTA are both presented at the first
+  // rising edge after rst_n rises, which falls in the synchronizer cycles.
+  task automatic reset_with_access(input int unsigned cycles, input command_t first,
+                                   input command_t second);
+    command_t access;
+    command_t frame;
+    if (first.kind == CMD_FRAME) begin
+      frame  = first;
+      access = second;
+    end else begin
+      frame  = second;
+      access = first;
+    end
+    do @(negedge clk); while (result_valid);
+    assert_reset(cycles);
+    repeat (cycles) @(negedge clk);
+    queue_frame(frame);
+    u_source.present_next();
+    rst_n = 1'b1;
+    fork
+      apb_command(access, 1);
+      begin
+        @(negedge clk);
+        if (!(psel && s_axis_tvalid))
+          fail($sformatf(
+               "stim.txt line %0d: first access after reset not presented (psel %b tvalid %b)",
+               access.line,
+               psel,
+               s_axis_tvalid
+               ));
+      end
+    join
+  endtask
+
+  // MEM_CMD write cut by a reset that asserts a quarter period after the
+  // given rising edge of the transfer, counted from its setup phase. The
+  // response is not checked, because the transfer may or may not complete.
+  task automatic reset_in_write(input command_t command);
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [APB_DATA_W-1:0] read_data;
+    logic                  error;
+    /* verilator lint_on UNUSEDSIGNAL */
+    @(negedge clk);
+    u_apb.post(1'b1, MemCmdAddr, MemCmdWrite, '1);
+    @(posedge clk);
+    for (int i = 0; i < int'(command.delay); i++) @(posedge clk);
+    #(HalfPeriod / 2);
+    $display("reset during a memory write, %0d edges into the transfer (psel %b penable %b)",
+             command.delay, psel, penable);
+    assert_reset(command.count);
+    u_apb.collect(read_data, error);
+    repeat (command.count) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic queue_frame(input command_t command);
+    for (int b = 0; b < int'(command.count); b++) begin
+      u_source.queue_beat(test_case.beats[command.first_beat+b]);
+      if (test_case.beats[command.first_beat+b].user[0]) sof_queued++;
+    end
+  endtask
+
+  task automatic check_irq(input command_t command);
+    @(negedge clk);
+    if (irq !== command.data[0])
+      fail($sformatf(
+           "stim.txt line %0d: irq is %b, expected %0d", command.line, irq, command.data[0]));
+  endtask
+
   task automatic run_commands();
     int unsigned limit;
-    foreach (test_case.commands[i]) begin
-      case (test_case.commands[i].kind)
-        CMD_WRITE, CMD_READ: apb_command(test_case.commands[i]);
+    command_t    command;
+    int          index;
+    index = 0;
+    while (index < test_case.commands.size()) begin
+      command = test_case.commands[index];
+      index++;
+      if (command.kind != CMD_READ_EITHER) either_choice = 0;
+      case (command.kind)
+        CMD_WRITE, CMD_READ, CMD_READ_EITHER: apb_command(command);
         CMD_FRAME: begin
           @(negedge clk);
-          for (int b = 0; b < int'(test_case.commands[i].count); b++) begin
-            u_source.queue_beat(test_case.beats[test_case.commands[i].first_beat+b]);
-            if (test_case.beats[test_case.commands[i].first_beat+b].user[0]) sof_queued++;
-          end
+          queue_frame(command);
         end
         CMD_SYNC: begin
           limit   = sof_queued < test_case.results.size() ? sof_queued : test_case.results.size();
@@ -346,9 +462,25 @@ module tb_top;
           do @(negedge clk); while (!source_idle || results_done < limit);
           waiting = 0;
         end
-        CMD_WAIT: repeat (test_case.commands[i].count) @(negedge clk);
-        CMD_RESET: apply_reset(test_case.commands[i].count);
-        default: flip_bit(test_case.commands[i]);
+        CMD_SENT: begin
+          waiting = 1;
+          do @(negedge clk); while (!source_idle);
+          waiting = 0;
+        end
+        CMD_WAIT: repeat (command.count) @(negedge clk);
+        CMD_RESET: apply_reset(command.count);
+        CMD_RESET_ACCESS: begin
+          reset_with_access(command.count, test_case.commands[index], test_case.commands[index+1]);
+          index += 2;
+        end
+        CMD_RESET_WRITE: reset_in_write(command);
+        CMD_IRQ: check_irq(command);
+        CMD_SINK: begin
+          @(negedge clk);
+          if (command.data[0]) u_sink.release_hold();
+          else u_sink.hold_after(command.count);
+        end
+        default: flip_bit(command);
       endcase
     end
   endtask

@@ -56,7 +56,13 @@ package tb_top_pkg;
     CMD_SYNC,
     CMD_WAIT,
     CMD_FLIP,
-    CMD_RESET
+    CMD_RESET,
+    CMD_RESET_ACCESS,
+    CMD_RESET_WRITE,
+    CMD_READ_EITHER,
+    CMD_IRQ,
+    CMD_SINK,
+    CMD_SENT
   } command_e;
 
   typedef struct {
@@ -70,6 +76,7 @@ package tb_top_pkg;
     int                    line;
     logic [APB_ADDR_W-1:0] addr;
     logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] other;
     logic [APB_DATA_W-1:0] mask;
     logic [APB_STRB_W-1:0] strb;
     bit                    expect_error;
@@ -78,6 +85,7 @@ package tb_top_pkg;
     int unsigned           word;
     int unsigned           bit_index;
     int unsigned           first_beat;
+    int unsigned           delay;
   } command_t;
 
   typedef struct {
@@ -270,6 +278,7 @@ package tb_top_pkg;
         command.line         = line;
         command.addr         = '0;
         command.data         = '0;
+        command.other        = '0;
         command.mask         = '0;
         command.strb         = '0;
         command.expect_error = 0;
@@ -278,6 +287,7 @@ package tb_top_pkg;
         command.word         = 0;
         command.bit_index    = 0;
         command.first_beat   = beats.size();
+        command.delay        = 0;
         case (keyword)
           "W", "WE", "WS": begin
             if (fields != (keyword == "WS" ? 4 : 3) || !got
@@ -302,6 +312,19 @@ package tb_top_pkg;
             command.addr = value[0][APB_ADDR_W-1:0];
             command.data = value[1][APB_DATA_W-1:0];
             command.mask = value[2][APB_DATA_W-1:0];
+          end
+          "R2": begin
+            if (fields != 5 || !got || value[0] >= (64'd1 << APB_ADDR_W)
+                || value[1] >= (64'd1 << APB_DATA_W) || value[2] >= (64'd1 << APB_DATA_W)
+                || value[3] >= (64'd1 << APB_DATA_W)) begin
+              void'(set_error("stim.txt", line, text));
+              break;
+            end
+            command.kind  = CMD_READ_EITHER;
+            command.addr  = value[0][APB_ADDR_W-1:0];
+            command.data  = value[1][APB_DATA_W-1:0];
+            command.other = value[2][APB_DATA_W-1:0];
+            command.mask  = value[3][APB_DATA_W-1:0];
           end
           "RE": begin
             if (fields != 2 || !got || value[0] >= (64'd1 << APB_ADDR_W)) begin
@@ -336,13 +359,48 @@ package tb_top_pkg;
             command.kind  = CMD_WAIT;
             command.count = 32'(value[0]);
           end
-          "RST": begin
+          "RST", "RSTA": begin
             if (fields != 2 || !got || value[0] == 0 || value[0] > 64'hffff) begin
               void'(set_error("stim.txt", line, text));
               break;
             end
-            command.kind  = CMD_RESET;
+            command.kind  = keyword == "RSTA" ? CMD_RESET_ACCESS : CMD_RESET;
             command.count = 32'(value[0]);
+          end
+          "RSTW": begin
+            if (fields != 3 || !got || value[0] > 64'hff || value[1] == 0
+                || value[1] > 64'hffff) begin
+              void'(set_error("stim.txt", line, text));
+              break;
+            end
+            command.kind  = CMD_RESET_WRITE;
+            command.delay = 32'(value[0]);
+            command.count = 32'(value[1]);
+          end
+          "IRQ": begin
+            if (fields != 2 || !got || value[0] > 1) begin
+              void'(set_error("stim.txt", line, text));
+              break;
+            end
+            command.kind = CMD_IRQ;
+            command.data = value[0][APB_DATA_W-1:0];
+          end
+          "SINK": begin
+            if (fields < 2 || fields > 3 || !got || value[0] > 1 || value[1] > 64'hffff
+                || (value[0] == 1 && fields != 2)) begin
+              void'(set_error("stim.txt", line, text));
+              break;
+            end
+            command.kind  = CMD_SINK;
+            command.data  = value[0][APB_DATA_W-1:0];
+            command.count = 32'(value[1]);
+          end
+          "Q": begin
+            if (fields != 1) begin
+              void'(set_error("stim.txt", line, text));
+              break;
+            end
+            command.kind = CMD_SENT;
           end
           "FLIP": begin
             if (fields != 4 || !got || value[0] > 2
@@ -366,7 +424,28 @@ package tb_top_pkg;
       $fclose(fd);
       if (error == "" && pending > 0)
         error = $sformatf("stim.txt ends %0d beats short of its last frame", pending);
+      foreach (commands[i]) begin
+        if (error == "" && commands[i].kind == CMD_RESET_ACCESS && !first_access_pair(i))
+          error = $sformatf(
+              "stim.txt line %0d: RSTA must be followed by one F and one APB command",
+              commands[i].line
+          );
+      end
       return error == "";
+    endfunction
+
+    // The two commands after RSTA: one frame and one APB access, either order
+    function bit first_access_pair(input int index);
+      bit frame;
+      bit access;
+      if (index + 2 >= commands.size()) return 0;
+      frame  = 0;
+      access = 0;
+      for (int i = index + 1; i <= index + 2; i++) begin
+        if (commands[i].kind == CMD_FRAME) frame = 1;
+        if (commands[i].kind inside {CMD_WRITE, CMD_READ}) access = 1;
+      end
+      return frame && access;
     endfunction
 
     function bit read_expect();
