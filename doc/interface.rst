@@ -157,8 +157,9 @@ Beat    Content                       Note
 3       Codeword[127:64]              Zero above bit n−1, TLAST set
 ======  ============================  ==========================================
 
-The result FIFO holds two whole results. While ``m_axis_tready`` is low, the
-back end holds its finished job, which in turn blocks admission.
+The result FIFO holds two whole results. A job whose result cannot be committed
+because the FIFO is full stays in flight, so while ``m_axis_tready`` is low,
+admission stops as soon as the rule of section 3.3 is no longer met.
 
 4.2 Status word
 ---------------
@@ -479,7 +480,8 @@ at once.
 11 Reset
 ========
 
-``rst_n`` clears all control state and drops every job in flight. A result
+``rst_n`` must be held low for at least two clock cycles. It clears all
+control state and drops every job in flight. A result
 that was partly sent is cut off, and the stream peers are expected to share the
 reset. While ``rst_n`` is low, and for the two cycles that the synchronizer adds
 after it rises, ``s_axis_tready``, ``m_axis_tvalid`` and ``pready`` are low.
