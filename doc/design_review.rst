@@ -8,8 +8,8 @@ Hondo-OSD design review
 The plan was reviewed against the requirements before design work started, by
 working concrete cases through it. Every finding that could be shown with a
 failing case is listed in the following table with the fix now in the design
-and the test or run that covers it. A test marked *planned* is not yet in the
-suite, and the finding stays open until it is.
+and the test or run that covers it. Names in the last column are make targets
+or case folders of ``dv/tests/cases``, which ``make test`` runs.
 
 .. list-table::
    :header-rows: 1
@@ -37,61 +37,64 @@ suite, and the finding stays open until it is.
      - Medium
      - Decoder reads have priority and APB gets a port cycle at most once in
        16 cycles, with PREADY low until then.
-     - Latency and rate run with APB memory traffic (*planned*)
+     - ``accept_ebch128_apb`` (latency and rate limits with continuous APB
+       memory reads)
    * - R3
      - The working array (8,192 bits) and the window banks (2 x 3,200 bits)
        must be flops, so the block holds about 25,000 flops and is past
        40,000 cells.
      - Medium
      - Listed as flop arrays; layout runs at a reduced size or unit by unit.
-     - ``make synth`` cell and flop report (*planned*)
+     - ``make synth`` cell and flop report
    * - R4
      - Patterns 0 to 3 give λ = 30, 45, 40, 80. A compare that takes the group
        minimum first reports no runner-up instead of 40.
      - High
      - The compare works in pattern order and keeps the runner-up as of each
        lane.
-     - ``golay_runner`` case, model unit test
+     - ``golay_runner``; model test of the rule
    * - R5
      - Pattern 0 is certified, but groups 1 and 2 have already passed the
        compare and set a runner-up before the verdict returns.
      - High
      - Each new best carries its own runner-up to the stop unit, and a stop
        freezes the job at that pattern.
-     - ``golay_runner`` case (certification at pattern 0, mid-group, last group)
+     - ``golay_runner`` (certification at pattern 0, mid-group and in the
+       last group), ``corner_ebch128_late_stop``
    * - R6
      - BGWG for frame N used the pivot list of frame N+1, which is being
        reduced, and certified a candidate that the rule rejects.
      - High
      - Re-encoding stores a 128-bit MRB mask per context.
-     - ``mixed_codes`` case
+     - ``mixed_codes``, ``corner_mixed_codes``
    * - R7
      - At B = 3 the coarse metric prefers a codeword that is not ML on the
        delivered values, so a certified frame differs from exhaustive ML.
      - Medium
      - Only ranking uses B bits. Metric and stop rules use the full magnitude,
        and BGWG sums floor values over its tail.
-     - ``golay_mag_bits`` case; certified-equals-ML model tests at B = 3, 4, 5
+     - ``golay_mag_bits``; ``cert_golay_*`` and ``cert_bch15_*`` checked
+       against exhaustive ML at B = 3, 4, 5
    * - R8
      - A corrected pattern error read just before a stop is logged in one run
        and not in another, depending on APB timing.
      - Medium
      - Pattern ECC events travel with their group and commit in pattern order,
        only up to the stop point.
-     - Error past a stop point (*planned*)
+     - ``fault_commit``
    * - R9
      - Reset after beat 6 of 16 while the source goes on makes beat 7 a first
        beat and returns a result for a job nobody sent.
      - Medium
      - Start of frame on TUSER; beats are discarded until one after reset.
-     - Reset in mid-traffic (*planned*)
+     - ``reset_traffic``, ``reset_mid``, ``reset_sweep``
    * - R10
      - A persistent double-bit error also fails the next job on the same word,
        although the next job must decode correctly without reset.
      - Medium
      - No state survives the failed job, and the specification gives the
        software repair sequence.
-     - Double error, other slot, repair (*planned*)
+     - ``fault_double``
 
 2 Second review
 ===============
@@ -124,17 +127,18 @@ specification.
      - High
      - Flops that drive RAM pins are reset synchronously from a reset that is
        synchronized in both directions, so they never change between edges.
-     - RAM pin checker in every test; reset during a memory write (*planned*)
+     - RAM pin checker (``hdo_ram_sp_chk``) in every test;
+       ``reset_mem_write``
    * - S3
      - A job with a double-bit generator error and an early TLAST reports the
        cause that was detected first, which depends on input gaps.
      - Medium
      - Causes have a fixed priority, and a job always completes its load, so
        its ECC events are always logged.
-     - Two causes with and without input gaps (*planned*)
+     - ``fault_two_causes``
    * - S4
      - A corrected error in the certifying pattern is never logged, because
        events are committed only before the stop point.
      - Medium
      - Events are committed for patterns 0 to s inclusive when s is certified.
-     - Corrected error in the certifying pattern (*planned*)
+     - ``fault_commit``
