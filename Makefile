@@ -26,22 +26,33 @@ UNIT_DIR   ?= dv/unit
 CASE_DIR   ?= dv/tests/cases
 MODEL_DIR  ?= dv/model/tests
 KNOWN_LIST ?= dv/known_failures.txt
-GEN_CASES  ?= python3 -m dv.model.gen_cases
+GEN_CASES  ?= python3 -m dv.model.gen_cases && python3 -m dv.model.gen_accept && \
+              python3 -m dv.model.gen_faults && python3 -m dv.model.gen_ml
 
 UNITS := $(sort $(patsubst $(UNIT_DIR)/%/tb.f,%,$(wildcard $(UNIT_DIR)/*/tb.f)))
-CASES := $(sort $(patsubst $(CASE_DIR)/%/stim.txt,%,$(wildcard $(CASE_DIR)/*/stim.txt)))
+ALL_CASES := $(sort $(patsubst $(CASE_DIR)/%/stim.txt,%,$(wildcard $(CASE_DIR)/*/stim.txt)))
+
+# Acceptance folders run under make test unless named in ACCEPT_ONLY, and
+# make accept runs them alone
+ACCEPT_CASES := $(filter accept_% corner_%,$(ALL_CASES))
+ACCEPT_ONLY  ?=
+CASES        := $(filter-out $(ACCEPT_ONLY),$(ALL_CASES))
 
 .SECONDARY:
 
-.PHONY: help check-tools lint elab test test-verilator test-run sim-build formal \
-        synth cases mutants mutants-dry clean
+.PHONY: help check-tools lint elab test test-verilator test-run sim-build coverage \
+        accept accept-ml sizing formal synth cases mutants mutants-dry clean
 
 help:
 	@echo "make check-tools      look for the tools on PATH"
 	@echo "make lint             Verilator -Wall and slang on every build"
 	@echo "make test             model tests, unit and top-level tests (simulator)"
 	@echo "make test-verilator   unit and top-level tests in Verilator"
+	@echo "make accept           acceptance and corner folders alone"
+	@echo "make accept-ml        near-ML and certification cases against exhaustive ML"
+	@echo "make sizing           pattern budget of each code against loss of coding gain"
 	@echo "make elab             structural read of the design"
+	@echo "make coverage         line, branch and cover point coverage (Verilator)"
 	@echo "make formal           formal proofs"
 	@echo "make synth [TOP=m]    synthesis at 600 MHz, slow corner"
 	@echo "make cases            regenerate the top-level cases from the model"
@@ -49,7 +60,7 @@ help:
 
 check-tools:
 	@failed=0; \
-	for tool in $(TOOL_COMMANDS) verilator slang python3 timeout; do \
+	for tool in $(TOOL_COMMANDS) verilator verilator_coverage slang python3 timeout; do \
 	  if command -v $$tool > /dev/null; then \
 	    echo "found $$tool"; \
 	  else \
@@ -139,6 +150,13 @@ test-verilator:
 	@$(MAKE) --no-print-directory -j$(JOBS) TEST_SIM=verilator test-run
 	@$(RESULTS_CMD) --dir $(BUILD)/test/verilator
 
+accept:
+	@rm -rf $(BUILD)/accept
+	@$(MAKE) --no-print-directory -j$(JOBS) TEST_SIM=simulator RESULTS=$(BUILD)/accept \
+	  UNITS= CASES="$(ACCEPT_CASES)" WITH_MODEL=0 test-run
+	@python3 dv/run/results.py --known $(KNOWN_LIST) --units "" --cases "$(ACCEPT_CASES)" \
+	  --case-dir $(CASE_DIR) --dir $(BUILD)/accept
+
 TEST_RESULTS := $(foreach unit,$(UNITS),$(RESULTS)/unit/$(unit).rc) \
                 $(foreach case,$(CASES),$(RESULTS)/top/$(case).rc)
 ifeq ($(TEST_SIM)$(WITH_MODEL),simulator1)
@@ -214,7 +232,8 @@ run_binary = if [ "$$(cat $(BIN_DIR)/$(2).rc)" != 0 ]; then \
     echo "testbench build failed, see $(BIN_DIR)/$(2).log" > $(1:.rc=.log); \
     echo 3 > $(1); \
   else \
-    $(call run_logged,$(1),$(BIN_DIR)/$(2)/V$(2) $(VERILATOR_RUN_ARGS) $(3)); \
+    $(call run_logged,$(1),$(BIN_DIR)/$(2)/V$(2) $(VERILATOR_RUN_ARGS) \
+      $(if $(VERILATOR_COVERAGE),+verilator+coverage+file+$(1:.rc=.dat)) $(3)); \
   fi
 
 $(RESULTS)/unit/%.rc: $(BIN_DIR)/tb_%.rc
@@ -230,31 +249,60 @@ $(RESULTS)/top/%.rc: $(BIN_DIR)/$(TB_TOP).rc
 endif
 
 # -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+# Every unit and top-level test runs in Verilator with line, branch and user
+# coverage. Figures count the files of RTL_LIST only, so the testbench and the
+# checkers add none, while the checkers' cover points are reported.
+COV_DIR        := $(BUILD)/coverage
+COV_FLAGS      := --coverage-line --coverage-user
+COV_EXCLUSIONS := dv/cover/exclusions.tsv
+COV_TARGET     ?= 90
+
+coverage:
+	@rm -rf $(COV_DIR)
+	@$(MAKE) --no-print-directory -j$(JOBS) TEST_SIM=verilator RESULTS=$(COV_DIR) \
+	  VERILATOR_COVERAGE="$(COV_FLAGS)" test-run
+	@rc=0; \
+	$(RESULTS_CMD) --dir $(COV_DIR) || rc=1; \
+	databases=$$(find $(COV_DIR)/unit $(COV_DIR)/top -name '*.dat' 2> /dev/null | sort); \
+	if [ -z "$$databases" ]; then echo "coverage: no coverage database written"; exit 1; fi; \
+	verilator_coverage --write $(COV_DIR)/merged.dat $$databases; \
+	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 \
+	  $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log; \
+	python3 dv/run/coverage.py --dat $(COV_DIR)/merged.dat \
+	  --list $(RTL_LIST) --exclusions $(COV_EXCLUSIONS) --target $(COV_TARGET) \
+	  --uncovered $(COV_DIR)/uncovered.txt | tee $(COV_DIR)/summary.txt || rc=1; \
+	exit $$rc
+
+# -----------------------------------------------------------------------------
 # Formal proofs
 # -----------------------------------------------------------------------------
-FORMAL_DIR  := $(BUILD)/formal
-FORMAL_SRC  ?= formal
+FORMAL_DIR     := $(BUILD)/formal
+FORMAL_SRC     ?= formal
 FORMAL_TIMEOUT ?= 1800
-FORMAL_JOBS := $(sort $(wildcard $(FORMAL_SRC)/*/*.sby))
+FORMAL_JOBS    := $(sort $(wildcard $(FORMAL_SRC)/*/*.sby))
 
+# Each proof file runs its tasks on JOBS processes within FORMAL_TIMEOUT
+# seconds, and formal.py reports every task, so a task cut off by the limit
+# has no verdict and fails.
 formal:
 	@rm -rf $(FORMAL_DIR)
 	@mkdir -p $(FORMAL_DIR)
 	@if [ -z "$(FORMAL_JOBS)" ]; then echo "formal: no proof found"; exit 1; fi
-	@failed=0; \
-	for job in $(FORMAL_JOBS); do \
-	  name=$$(basename $$(dirname $$job))_$$(basename $$job .sby); \
+	@for job in $(FORMAL_JOBS); do \
+	  name=$$(basename $$(dirname $$job)); \
 	  log=$(abspath $(FORMAL_DIR))/$$name.log; \
-	  if (cd $$(dirname $$job) && timeout --kill-after=10 $(FORMAL_TIMEOUT) \
-	      sby -f --prefix $(abspath $(FORMAL_DIR))/$$name $$(basename $$job)) \
-	      > $$log 2>&1; then \
-	    echo "formal $$name: PASS"; \
-	  else \
-	    echo "formal $$name: FAIL, see $$log"; grep -E 'DONE|summary' $$log || true; \
-	    failed=1; \
+	  echo "formal $$name"; \
+	  rc=0; \
+	  (cd $$(dirname $$job) && timeout --kill-after=10 $(FORMAL_TIMEOUT) \
+	    sby -f -j $(JOBS) --prefix $(abspath $(FORMAL_DIR))/$$name $$(basename $$job)) \
+	    > $$log 2>&1 || rc=$$?; \
+	  if [ $$rc = 124 ] || [ $$rc = 137 ]; then \
+	    echo "formal $$name: cut off after $(FORMAL_TIMEOUT) s, see $$log"; \
 	  fi; \
-	done; \
-	exit $$failed
+	done
+	@python3 dv/run/formal.py --dir $(FORMAL_DIR) $(FORMAL_JOBS) | tee $(FORMAL_DIR)/summary.txt
 
 # -----------------------------------------------------------------------------
 # Synthesis
@@ -284,11 +332,36 @@ synth:
 # -----------------------------------------------------------------------------
 # Generated cases and mutants
 # -----------------------------------------------------------------------------
+
+# -----------------------------------------------------------------------------
+# Near-ML acceptance and pattern sizing
+# -----------------------------------------------------------------------------
+# The ml_* and cert_* folders are ordinary cases that make test also runs.
+# accept-ml runs them alone, with no known-failure list, because every one
+# must pass for the counts against exhaustive ML to stand.
+ML_ACCEPT_CASES := $(filter ml_% cert_%,$(ALL_CASES))
+ML_ACCEPT_DIR   := $(BUILD)/accept-ml
+SIZING_DIR      := $(BUILD)/sizing
+
+accept-ml:
+	@rm -rf $(ML_ACCEPT_DIR)
+	@$(MAKE) --no-print-directory -j$(JOBS) TEST_SIM=simulator WITH_MODEL=0 UNITS= \
+	  CASES="$(ML_ACCEPT_CASES)" RESULTS=$(ML_ACCEPT_DIR) test-run
+	@python3 dv/run/results.py --known /dev/null --dir $(ML_ACCEPT_DIR) \
+	  --units "" --cases "$(ML_ACCEPT_CASES)" --case-dir $(CASE_DIR)
+	@python3 -m dv.model.gen_ml --report | tee $(ML_ACCEPT_DIR)/report.txt
+
+sizing:
+	@mkdir -p $(SIZING_DIR)
+	@python3 -m dv.model.sizing --processes $(JOBS) --out $(SIZING_DIR)/report.txt \
+	  > $(SIZING_DIR)/sizing.log 2>&1 || { cat $(SIZING_DIR)/sizing.log; exit 1; }
+	@tail -n 1 $(SIZING_DIR)/report.txt
+
 cases:
 	$(GEN_CASES)
 
 mutants:
-	dv/mutants/run.sh dv/mutants/table.tsv $(BUILD)/mutants
+	@dv/mutants/run.sh dv/mutants/table.tsv $(BUILD)/mutants --jobs $(JOBS)
 
 # Draws from the present design into the build folder, for a look at the draw
 mutants-dry:
@@ -296,7 +369,7 @@ mutants-dry:
 	@mkdir -p $(BUILD)/mutants-dry
 	python3 dv/mutants/draw.py --list $(RTL_LIST) \
 	  --table $(BUILD)/mutants-dry/table.tsv --dry-run
-	dv/mutants/run.sh $(BUILD)/mutants-dry/table.tsv $(BUILD)/mutants-dry --dry-run
+	dv/mutants/run.sh $(BUILD)/mutants-dry/table.tsv $(BUILD)/mutants-dry --dry-run --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

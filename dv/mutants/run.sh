@@ -4,16 +4,18 @@
 # =============================================================================
 set -euo pipefail
 
-usage="usage: run.sh TABLE OUT_DIR [--dry-run] [--only ID]"
+usage="usage: run.sh TABLE OUT_DIR [--dry-run] [--only ID] [--jobs N]"
 table=${1:?$usage}
 out_dir=${2:?$usage}
 shift 2
 dry_run=0
 only=""
+jobs=${JOBS:-2}
 while [ $# -gt 0 ]; do
   case "$1" in
     --dry-run) dry_run=1 ;;
     --only) only=$2; shift ;;
+    --jobs) jobs=$2; shift ;;
     *) echo "$usage" >&2; exit 2 ;;
   esac
   shift
@@ -21,10 +23,15 @@ done
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 waivers="$root/dv/mutants/waivers.txt"
+equivalents="$root/dv/mutants/equivalent.txt"
+table=$(cd "$(dirname "$table")" && pwd)/$(basename "$table")
 mkdir -p "$out_dir"
 out_dir=$(cd "$out_dir" && pwd)
 report="$out_dir/report.tsv"
-printf 'id\tfile\tline\ttest\tverdict\tdetail\n' > "$report"
+
+# A hung mutant is stopped by this limit and counts as no verdict, not a kill
+test_timeout=${MUTANT_TIMEOUT:-300}
+equiv_timeout=${EQUIV_TIMEOUT:-900}
 
 # -----------------------------------------------------------------------------
 # Helpers
@@ -37,23 +44,30 @@ copy_tree() {
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$dest" -xf -
 }
 
-# Replace one line when it still holds the recorded text, keeping its indent
+# Replace the recorded text, found by content. The recorded line number only
+# breaks a tie between equal lines, so edits above the line do not stale it.
 apply_mutant() {
   python3 - "$@" << 'PYTHON'
 import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 with open(path) as handle:
     lines = handle.readlines()
-if number > len(lines):
+matches = [index for index, line in enumerate(lines, 1)
+           if line.split("//", 1)[0].strip() == old]
+if not matches:
     sys.exit("line gone")
-line = lines[number - 1]
-code = line.split("//", 1)[0].strip()
-if code != old:
-    sys.exit(f"line changed: {code}")
+target = min(matches, key=lambda index: abs(index - number))
+line = lines[target - 1]
 indent = line[: len(line) - len(line.lstrip())]
-lines[number - 1] = indent + new + "\n"
+lines[target - 1] = indent + new + "\n"
 with open(path, "w") as handle:
     handle.writelines(lines)
+notes = []
+if target != number:
+    notes.append(f"found at line {target}")
+if len(matches) > 1:
+    notes.append(f"{len(matches)} equal lines, nearest taken")
+print(", ".join(notes))
 PYTHON
 }
 
@@ -61,73 +75,148 @@ waived() {
   [ -f "$waivers" ] && grep -q "^$1[[:space:]]" "$waivers"
 }
 
-record() {
-  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$@" >> "$report"
-  printf '%-5s %-10s %s:%s  %s  %s\n' "$1" "$5" "$2" "$3" "$4" "$6"
+listed_equivalent() {
+  [ -f "$equivalents" ] && grep -q "^$1[[:space:]]" "$equivalents"
+}
+
+# Equivalence of the mutated module with the original, by eqy. The module is
+# read with the package alone, so it must not instantiate other modules.
+#   prove_equivalent TREE FILE
+prove_equivalent() {
+  local tree=$1 file=$2 module
+  module=$(basename "$file" .sv)
+  mkdir -p "$tree/equiv/gold" "$tree/equiv/gate"
+  cp "$root/rtl/hdo_pkg.sv" "$root/$file" "$tree/equiv/gold/"
+  cp "$root/rtl/hdo_pkg.sv" "$tree/$file" "$tree/equiv/gate/"
+  cat > "$tree/equiv/mutant.eqy" << EQY
+[gold]
+read_slang gold/hdo_pkg.sv gold/$module.sv --top $module
+prep -top $module
+memory_map
+
+[gate]
+read_slang gate/hdo_pkg.sv gate/$module.sv --top $module
+prep -top $module
+memory_map
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc bitwuzla
+EQY
+  (cd "$tree/equiv" && timeout --kill-after=10 "$equiv_timeout" eqy -f mutant.eqy) \
+    > "$tree/equiv.log" 2>&1
+}
+
+# One mutant from copy to verdict, written to its own folder
+#   run_one ID FILE LINE OLD NEW TEST
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local tree="$out_dir/$id" verdict detail note bench select
+  copy_tree "$tree"
+
+  if ! note=$(apply_mutant "$tree/$file" "$line" "$old" "$new" 2>&1); then
+    verdict=stale; detail="$note"
+  elif [ "$dry_run" = 1 ]; then
+    verdict=applied
+    detail="$(diff "$root/$file" "$tree/$file" | grep '^>' | head -1 | sed 's/^> *//')"
+  else
+    case "$test" in
+      unit/*) bench=${test#unit/}; select=(UNITS="$bench" CASES=) ;;
+      top/*) bench=top; select=(UNITS= CASES="${test#top/}") ;;
+      *) bench="" ;;
+    esac
+    if [ -z "$bench" ]; then
+      verdict=error; detail="unknown test name"
+    # A mutant that does not build is no kill
+    elif ! make -C "$tree" --no-print-directory sim-build TB="$bench" BUILD=build \
+        > "$tree/build.log" 2>&1; then
+      verdict=no-build; detail="see $tree/build.log"
+    elif make -C "$tree" --no-print-directory test WITH_MODEL=0 BUILD=build JOBS=1 \
+        TEST_TIMEOUT="$test_timeout" "${select[@]}" > "$tree/test.log" 2>&1; then
+      if listed_equivalent "$id"; then
+        if prove_equivalent "$tree" "$file"; then
+          verdict=equivalent; detail="proved by eqy, see $tree/equiv.log"
+        else
+          verdict=error; detail="equivalence not proved, see $tree/equiv.log"
+        fi
+      elif waived "$id"; then
+        verdict=waived; detail="$(grep "^$id" "$waivers" | cut -f2-)"
+      else
+        verdict=survived; detail="test passes with the fault"
+      fi
+    elif grep -q "wall-clock time-out" "$tree/test.log"; then
+      verdict=timeout; detail="wall-clock limit, no kill"
+    elif grep -qE "^FAIL +$test:" "$tree/test.log"; then
+      verdict=killed; detail="$(grep -E "^FAIL +$test:" "$tree/test.log" | head -1)"
+    else
+      verdict=error; detail="no verdict, see $tree/test.log"
+    fi
+    [ -n "$note" ] && detail="$detail ($note)"
+  fi
+  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$test" "$verdict" "$detail" \
+    > "$tree/verdict.tsv"
+  # Only the verdict and the logs are kept
+  if [ -f "$tree/build/test/simulator/$test.log" ]; then
+    cp "$tree/build/test/simulator/$test.log" "$tree/simulation.log"
+  fi
+  find "$tree" -mindepth 1 -maxdepth 1 ! -name '*.log' ! -name verdict.tsv \
+    -exec rm -rf {} +
+  printf '%-5s %-9s %s:%s  %s  %s\n' "$id" "$verdict" "$file" "$line" "$test" "$detail"
 }
 
 # -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
-killed=0
-survived=0
-unrun=0
-while IFS=$'\t' read -r id file line old new test kind; do
+ids=()
+while IFS=$'\t' read -r id file line old new test _; do
   case "$id" in ''|'#'*|id) continue ;; esac
   if [ -n "$only" ] && [ "$id" != "$only" ]; then
     continue
   fi
-
-  tree="$out_dir/$id"
-  copy_tree "$tree"
-  if ! detail=$(apply_mutant "$tree/$file" "$line" "$old" "$new" 2>&1); then
-    record "$id" "$file" "$line" "$test" stale "$detail"
-    unrun=$((unrun + 1))
-    continue
-  fi
-  if [ "$dry_run" = 1 ]; then
-    record "$id" "$file" "$line" "$test" applied "$(diff "$root/$file" "$tree/$file" | grep '^>' | head -1)"
-    continue
-  fi
-
-  # A mutant that does not build is no kill
-  case "$test" in
-    unit/*) bench=${test#unit/}; select="UNITS=$bench CASES=" ;;
-    top/*) bench=top; select="UNITS= CASES=${test#top/}" ;;
-    *) record "$id" "$file" "$line" "$test" error "unknown test name"; unrun=$((unrun + 1)); continue ;;
-  esac
-  if ! make -C "$tree" --no-print-directory sim-build TB="$bench" BUILD=build \
-      > "$tree/build.log" 2>&1; then
-    record "$id" "$file" "$line" "$test" no-build "see $tree/build.log"
-    unrun=$((unrun + 1))
-    continue
-  fi
-
-  # shellcheck disable=SC2086
-  if make -C "$tree" --no-print-directory test WITH_MODEL=0 BUILD=build $select \
-      > "$tree/test.log" 2>&1; then
-    if waived "$id"; then
-      record "$id" "$file" "$line" "$test" waived "$(grep "^$id" "$waivers" | cut -f2-)"
-    else
-      record "$id" "$file" "$line" "$test" survived "test passes with the fault"
-      survived=$((survived + 1))
-    fi
-  elif grep -q "wall-clock time-out" "$tree/test.log"; then
-    record "$id" "$file" "$line" "$test" timeout "wall-clock limit, no kill"
-    unrun=$((unrun + 1))
-  elif grep -qE "^FAIL +$test:" "$tree/test.log"; then
-    record "$id" "$file" "$line" "$test" killed "$(grep -E "^FAIL +$test:" "$tree/test.log" | head -1)"
-    killed=$((killed + 1))
-  else
-    record "$id" "$file" "$line" "$test" error "no verdict, see $tree/test.log"
-    unrun=$((unrun + 1))
-  fi
+  ids+=("$id")
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n || true
+  done
+  run_one "$id" "$file" "$line" "$old" "$new" "$test" &
 done < "$table"
+wait
 
-echo "mutants: $killed killed, $survived survived, $unrun not run to a verdict"
+printf 'id\tfile\tline\ttest\tverdict\tdetail\n' > "$report"
+killed=0
+survived=0
+unrun=0
+for id in "${ids[@]}"; do
+  if [ ! -f "$out_dir/$id/verdict.tsv" ]; then
+    printf '%s\t-\t-\t-\terror\tno verdict written\n' "$id" >> "$report"
+    unrun=$((unrun + 1))
+    continue
+  fi
+  cat "$out_dir/$id/verdict.tsv" >> "$report"
+  case "$(cut -f5 "$out_dir/$id/verdict.tsv")" in
+    killed) killed=$((killed + 1)) ;;
+    survived) survived=$((survived + 1)) ;;
+    waived|equivalent|applied) ;;
+    *) unrun=$((unrun + 1)) ;;
+  esac
+done
+
+if [ ${#ids[@]} = 0 ]; then
+  echo "mutants: no row to run in $table"
+  exit 1
+fi
+waived_count=$(cut -f5 "$report" | grep -c '^waived$' || true)
+equivalent_count=$(cut -f5 "$report" | grep -c '^equivalent$' || true)
+echo "mutants: ${#ids[@]} rows, $killed killed, $survived survived," \
+  "$equivalent_count proved equivalent, $waived_count waived, $unrun not run to a verdict"
 echo "report: $report"
 if [ "$dry_run" = 1 ]; then
   echo "dry run: mutants applied, no test run"
-  exit 0
+  [ "$unrun" = 0 ]
+  exit
+fi
+if [ "$waived_count" -gt 2 ]; then
+  echo "mutants: $waived_count waived, at most 2 may be"
+  exit 1
 fi
 [ "$survived" = 0 ] && [ "$unrun" = 0 ]

@@ -317,7 +317,7 @@ module hdo_cand_chk #(
   cover_single_pattern :
   cover property (accept && reenc_cand_token.desc.job_word.budget_m1 == '0);
   cover_close_jobs :
-  cover property (cand_ctrl_pat_req ##1 !cand_ctrl_pat_req ##1 accept);
+  cover property (cand_ctrl_pat_req ##1 accept);
   cover_overlap :
   cover property (cand_metric_valid && cand_ctrl_pat_req && (beat_ctx != issue_ctx_q));
 

@@ -55,11 +55,13 @@ The features are listed in the following table.
 The command that CI runs is:
 
 ```
-make lint test elab
+make -k lint test elab coverage mutants
 ```
 
-The other targets are `make test-verilator`, `make formal`, `make synth`
-(optionally `TOP=<module>` for one unit), `make cases` and `make mutants`.
+It takes about 9 minutes on two cores. The other targets are
+`make test-verilator`, `make accept`, `make formal`, `make synth` (optionally
+`TOP=<module>` for one unit) and `make cases`. Coverage, proofs and mutants are
+described in doc/verification.rst.
 Every build product goes to build/. The reference model needs Python 3 with
 NumPy, galois and pytest, and synthesis finds the ASAP7 platform through
 `FLOW_HOME`. The tools that run each step, their versions and the commands are
@@ -76,9 +78,10 @@ each one.
 | Sustained rate, (128,64) | ≤ 300 cycles a frame | Not yet measured | make test |
 | Worst slack at 1,667 ps, slow corner | ≥ 0 ps | Not yet measured | make synth |
 | Cells and flops | | Not yet measured | make synth |
-| Line and branch coverage | ≥ 90 % | Not yet measured | |
+| Line and branch coverage | ≥ 90 % | 100.0 % of lines, 100.0 % of branches, 23 points excluded | make coverage |
+| Cover points hit | All | 19 of 20 | make coverage |
 | Golay frame errors against exhaustive ML | ≤ 1.05 times | Not yet measured | |
-| Mutants killed | 30 drawn, at most 2 waived | Not yet measured | make mutants |
+| Mutants killed | 30 drawn, at most 2 waived | 23 killed, 7 survived | make mutants |
 
 ## 5 Known issues
 
@@ -88,5 +91,6 @@ fail make test are listed in dv/known_failures.txt.
 | Issue | Reason |
 |---|---|
 | Layout and equivalence checking are not yet present | Not yet built |
-| Coverage target is not yet present | Not yet built |
-| The mutant table is not yet drawn | The units are not yet complete |
+| make coverage fails | Cover point cover_close_jobs of hdo_cand_chk is never hit |
+| make mutants fails | Mutants m02, m05, m13, m17, m18, m23 and m25 survive their named tests |
+| make formal is not part of CI | The ranking proof does not finish within minutes |
