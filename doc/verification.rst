@@ -48,15 +48,28 @@ WS addr data strb         APB write with the given PSTRB, PSLVERR must be 0
 WE addr data              APB write, PSLVERR must be 1
 R addr expect mask        APB read, (PRDATA & mask) must equal expect and
                           PSLVERR must be 0
+R2 addr first other mask  APB read that may give either value under the
+                          mask, and consecutive R2 reads must all give the
+                          first or all the other
 RE addr                   APB read, PSLVERR must be 1
 F nbeats                  Queue the frame given by the next nbeats lines
 B tdata tlast tuser       One beat of the frame being queued
 S                         Wait until every queued beat is sent and every
                           result of the frames queued so far has arrived
+Q                         Wait until every queued beat is sent
 C cycles                  Wait the given number of clock cycles
+IRQ level                 ``irq`` must equal level (0 or 1) at the next
+                          falling clock edge
+SINK 0 [beats]            Let the given number of result beats through (0 if
+                          absent), then hold ``m_axis_tready`` low
+SINK 1                    Return ``m_axis_tready`` to random stalls
 FLIP mem word bit         Invert one stored bit of a memory model (0 slot 0,
                           1 slot 1, 2 pattern table), in the stored layout
 RST cycles                Hold ``rst_n`` low for the given number of cycles
+RSTA cycles               As RST, with the next two commands (one F and one
+                          APB command) presented together after reset
+RSTW edge cycles          Write MEM_CMD.WRITE and assert ``rst_n`` during the
+                          transfer, then hold it low for the given cycles
 ========================  ====================================================
 
 Queuing a frame does not block, so the APB commands that follow run while the
@@ -134,7 +147,7 @@ assertions are active from reset on.
 
 The watchdog fails the case when no input beat, result beat or APB transfer
 has completed for ``+watchdog`` cycles while a result is outstanding, a beat is
-queued, an APB transfer is pending or a ``S`` is waiting.
+queued, an APB transfer is pending or an ``S`` or ``Q`` is waiting.
 
 1.5 Measurements
 ----------------
@@ -157,6 +170,21 @@ fully arrived is lost, and its expected line is skipped. Expected lines must
 therefore be written for every start of frame, including those lost. The
 command after ``RST`` starts in the first cycle after ``rst_n`` rises.
 
+``RSTA`` releases ``rst_n`` on a falling edge with the next frame's first beat
+and the next APB setup phase both posted, so that both ports see a request at
+the first rising edge after reset, inside the synchronizer cycles. The first
+beat is presented without a random gap, and the case fails if either request
+is not presented at that edge.
+
+``RSTW`` posts a write of 1 to MEM_CMD and asserts ``rst_n`` a quarter clock
+period after a rising edge, between edges, to check that the memory pins only
+change at edges. The edge is counted from the setup phase, which is edge 0,
+so edge 1 is the first access cycle and later edges fall while PREADY is
+awaited. The transfer ends with the reset, and its response is not checked.
+The case then reads the memory back over APB with ``R2`` for the addressed
+word and ``R`` for every other word. The log names which of the two values
+each run of ``R2`` reads returned.
+
 1.7 Verdict
 -----------
 
@@ -170,10 +198,10 @@ pass line and a zero exit status.
 1.8 Limits
 ----------
 
-The testbench does not observe ``irq`` beyond a check that it is known. The
-interrupt is checked only through IRQ_STATUS reads in the cases. Results lost
-to a reset are not compared, and an APB transfer is never in progress when
-``RST`` asserts, because commands run one at a time.
+``irq`` is checked only where a case gives ``IRQ``, and always at a point
+where the model knows IRQ_STATUS. Results lost to a reset are not compared.
+Outside ``RSTW`` an APB transfer is never in progress when ``rst_n`` asserts,
+because commands run one at a time.
 
 2 Reference model
 =================
@@ -200,6 +228,12 @@ block.py       Register map, APB access rules, memory images and the input
                stream parser with its frame checks
 patterns.py    Test-pattern tables by simulation
 gen_cases.py   Top-level cases
+gen_faults.py  Top-level cases of memory faults, abort, reset, live reload,
+               errors and interrupts
+gen_ml.py      Near-ML, certification and regression cases, the case reader
+               and the comparison with exhaustive ML (section 4)
+sizing.py      Pattern budget of each code against loss of coding gain
+               (section 4.5)
 =============  ================================================================
 
 2.2 Codes
@@ -274,7 +308,9 @@ every output message re-encodes to its codeword. On the Golay and (15,7,5)
 codes, 400 frames for each stop rule and each of B = 3, 4 and 5 are decoded,
 and every certified frame must equal exhaustive ML, with at least 30 certified
 frames in each run. Further tests cover the ECC event rules, rank shortfall
-and the frame checks.
+and the frame checks. ``test_regs_header.py`` reads the register table of
+doc/interface.rst and checks that ``sw/hdo_regs.h`` and ``block.py`` agree with
+it on every offset, reset value, field mask and shift, and interrupt bit.
 
 3 Test cases
 ============
@@ -282,8 +318,10 @@ and the frame checks.
 3.1 Generation
 --------------
 
-``make cases`` runs ``dv/model/gen_cases.py``, which writes every case folder
-from fixed seeds. Each case starts from reset, loads the code slots and the
+``make cases`` runs ``dv/model/gen_cases.py``, and
+``python3 -m dv.model.gen_faults`` writes the cases of memory faults, abort,
+reset, live reload, errors and interrupts. Both write their case folders from
+fixed seeds. Each case starts from reset, loads the code slots and the
 pattern entries it uses through the indirect memory registers and then enables
 the slots. Lanes past n, bits [7:6] of every lane and ``tuser[21:1]`` of
 beats after the first carry random values, which the decoder must ignore.
@@ -341,6 +379,74 @@ qr48                40       (48,24,12), budget 256, all stop rules
 ebch128             30       (128,64,22), budget 1,024, all stop rules
 ==================  =======  ==================================================
 
+The cases of ``gen_faults.py`` are listed in the following table. Where the
+(128,64) code fills the pattern table, the Golay slot uses the same entries.
+
+===================  =======  =================================================
+Case                 Results  Content
+===================  =======  =================================================
+fault_single         17       Single flips in data, check and parity bits of
+                              both generators and the pattern table: result
+                              unchanged, ECC_LOG, ECC_CORRECTED, ``irq`` raised,
+                              cleared and masked by IRQ_ENABLE
+fault_double         26       Double flips in generator rows 0, 3 and 11 and in
+                              a pattern entry: one-beat error, a job on the
+                              other slot at once, the same slot failing until
+                              the repair sequence, then decoding
+fault_commit         13       Corrected error in the certifying pattern (0, 6,
+                              7), corrected and uncorrectable errors just past
+                              the stop point in the same and the next group,
+                              four errors in one group cut by a stop or not,
+                              an uncorrectable certifying pattern, and the
+                              budget edge
+fault_two_causes     19       Double generator flip with TLAST on beats 0, 1,
+                              2 and 14, back to back and with 40 idle cycles
+                              between beats, on Golay and (128,64), and with a
+                              start of frame on beat 1
+abort_stages         38       Exact aborts of a partly received frame, of a
+                              job 2, 90 and 200 cycles after its last beat,
+                              of two jobs in flight, with a committed result
+                              held or half sent by a stalled sink, with the
+                              FIFO full (abort pending, second abort), during
+                              the array load, and with a held first beat
+abort_sweep          584      Aborts 0 to 625 cycles after three queued jobs
+                              in steps of 25, then 0 to 159 cycles after a
+                              short and a long job in steps of 1, with 50 %
+                              sink stalls and the A forms
+reset_mid            21       Reset in mid-frame with the rest of the frame
+                              sent, in mid-reprocessing, in mid-result, with
+                              an abort pending, and with one job reprocessing
+                              and the next arriving; first access on both
+                              ports, memory read-back
+reset_sweep          370      Resets 1 to 676 cycles after three queued jobs
+                              in steps of 27, each followed by a stray beat
+                              and two decoded frames, then 0 to 119 cycles
+                              after a short job in steps of 1
+reset_mem_write      13       Reset between edges 0 to 5 of a generator row or
+                              pattern word write, and 3 to 15 edges into a
+                              pattern write that waits for the port while a
+                              job reads the table, with the whole memory read
+                              back after each
+error_mix            37       Every frame and configuration error, eight
+                              invalid geometries and rank shortfall on both
+                              codes, interleaved with (128,64) budget-1,024
+                              jobs in flight
+reload_live          107      Slot 1 reloaded from (15,7,5) to (48,24,12) with
+                              its pattern region while slot 0 decodes, then
+                              interleaved jobs; PSLVERR for a generator write
+                              to an enabled slot and with a load pending, a
+                              write taken once the load is done, and CONFIG
+                              and BASE rewritten under jobs in flight
+regs_irq             8        Each interrupt source alone, W1C and enable
+                              masking on ``irq``, RESULT raised for results
+                              held in the FIFO, STATUS with a load pending and
+                              with results held, counters cleared
+regs_ecc_saturation  1,095    A single flip in every pattern entry and Golay
+                              row over 65 jobs, then a double flip in each of
+                              64 rows over 1,030 one-beat frames, so that both
+                              ECC counters saturate at 0xFFFF
+===================  =======  =================================================
+
 The directed frames of golay_runner and their situations are named in
 comments of its ``stim.txt``.
 
@@ -364,3 +470,552 @@ open. The cases check only what follows from them.
 * ECC_LOG is read only where one job's events are the last, because the
   order between the pattern events of one job and the load events of the next
   is not fixed.
+* A (128,64) job at budget 1,024 with stop off needs at least 256 cycles of
+  pattern issue after its last beat, so an abort within 200 cycles of that
+  beat always finds it in flight, and an abort 600 cycles after a short Golay
+  job finds its result committed.
+* A first beat that is accepted while no job is in flight is admitted at
+  once, and the array load then takes at least k cycles, so STATUS.SLOTx_LOAD
+  is read as set a few cycles after the first beat of a (48,24,12) or
+  (128,64) frame.
+* The result FIFO holds two results of any length, so an aborted result of a
+  job behind one held result commits at once.
+* A second abort while one is pending does not raise ABORT_DONE again, and
+  ABORT_DONE is raised only when the pending abort completes.
+
+4 Near-ML acceptance and pattern sizing
+=======================================
+
+4.1 Cases
+---------
+
+``python3 -m dv.model.gen_ml`` writes the cases of this section from fixed
+seeds, and ``make test`` runs them with the others. ``make accept-ml`` runs
+only the ml and cert cases, requires every one of them to pass whatever the
+known-failures list says, and then prints the counts of sections 4.2 to 4.4.
+The cases are listed in the following table.
+
+===============  =======  ======================================================
+Case             Results  Content
+===============  =======  ======================================================
+ml_golay_0 to 3  5,000    Golay at 3 dB, budget 128, stop off, each
+cert_golay_bgwg  6,000    Golay, BGWG, B = 3, 4 and 5, 0 to 5 dB
+cert_golay_gmd   6,000    Golay, GMD, B = 3, 4 and 5, 1 to 13 dB
+cert_bch15_bgwg  6,000    (15,7,5), BGWG, B = 3, 4 and 5, 0 to 5 dB
+cert_bch15_gmd   6,000    (15,7,5), GMD, B = 3, 4 and 5, 1 to 13 dB
+regress_bch15    300      (15,7,5), sized budget of 8, all stop rules
+regress_qr48     200      (48,24,12), sized budget of 208, all stop rules
+===============  =======  ======================================================
+
+4.2 Near-ML run
+---------------
+
+The near-ML acceptance decodes 20,000 Golay frames at 3 dB with a budget of
+128 patterns and stopping off, in the four ml cases and with the testbench's
+default gaps and stalls. A frame error is a decoded codeword that differs from
+the sent one.
+
+The testbench compares every bit of every result with ``expect.txt``, so once
+the four cases pass, the codewords in their ``expect.txt`` are the ones that
+the design returned. The decoder's frame errors are therefore counted from
+``expect.txt`` against the sent codewords, which ``gen_ml.py`` regenerates from
+the seeds, checking that the soft values in ``stim.txt`` are the ones the seeds
+give. Exhaustive ML is computed on the same soft values over all 4,096
+codewords, with the metric on the magnitudes as delivered (doc/interface.rst
+section 5.6).
+
+Exhaustive ML must return one word when several codewords share the minimum
+metric, which the integer magnitudes cause on about one frame in 600. The
+acceptance count takes the first minimum in message order. The counts are
+given in the following table, as measured by ``make accept-ml``.
+
+=============================================  ======
+Count                                          Frames
+=============================================  ======
+Decoder frame errors                           250
+Exhaustive ML, first minimum                   247
+Exhaustive ML, ties broken at random (mean)    247.2
+Exhaustive ML, every tie won by the sent word  234
+Frames with a tied minimum                     33
+=============================================  ======
+
+The decoder makes 1.012 times the frame errors of exhaustive ML, against a
+limit of 1.05. Note that the last ML count never charges ML for a tie that
+includes the sent word, which no decoder can match because it does not know
+that word. Against that count the ratio is 1.068 and the limit is not met.
+
+4.3 Certification
+-----------------
+
+A certified result is the unique minimum of the metric over the whole code, so
+it must equal exhaustive ML on every frame. The four cert cases run 2,000
+frames for each of B = 3, 4 and 5 through the design, 24,000 frames in all,
+with CONFIG written after a synchronization. Budgets alternate between the
+first 128 table entries and the sized budget of section 4.5. GMD frames reach
+13 dB, because at the quantizer scale of section 2.3 GMD seldom certifies
+below 7 dB.
+
+The results are given in the following table, as measured by
+``make accept-ml``. A certified frame that is not the unique ML codeword fails
+the run, as does a value of B with fewer than 100 certified frames. Exhausted
+frames that differ from ML show that the search alone does not reach ML on
+these frames, so the check is not vacuous.
+
+===============  =  ======  =========  ================  ================
+Case             B  Frames  Certified  Certified not ML  Exhausted not ML
+===============  =  ======  =========  ================  ================
+cert_bch15_bgwg  3  2,000   1,276      0                 8
+cert_bch15_bgwg  4  2,000   1,370      0                 13
+cert_bch15_bgwg  5  2,000   1,407      0                 7
+cert_bch15_gmd   3  2,000   669        0                 3
+cert_bch15_gmd   4  2,000   661        0                 2
+cert_bch15_gmd   5  2,000   666        0                 3
+cert_golay_bgwg  3  2,000   1,280      0                 11
+cert_golay_bgwg  4  2,000   1,394      0                 13
+cert_golay_bgwg  5  2,000   1,409      0                 12
+cert_golay_gmd   3  2,000   542        0                 1
+cert_golay_gmd   4  2,000   502        0                 0
+cert_golay_gmd   5  2,000   553        0                 3
+===============  =  ======  =========  ================  ================
+
+4.4 Re-encoding and outcomes
+----------------------------
+
+The model test ``test_ml.py`` replays the APB writes of every case's
+``stim.txt`` to find the generator rows of the slot that each start of frame
+selects. For every decoded result in ``expect.txt`` it checks that the message
+equals codeword[k−1:0], that message and codeword are zero above bits k−1 and
+n−1, and that the message re-encoded with those rows gives the codeword.
+Because the design matches ``expect.txt`` bit for bit, this holds for the
+design's results as well.
+
+The cases that produce each outcome are listed in the following table. The
+count of every outcome in every case is printed by ``make accept-ml``.
+
+=========  ====================================================================
+Outcome    Cases
+=========  ====================================================================
+Certified  The four cert cases (11,729 results) and most cases of section 3.2
+           that use a stop rule
+Exhausted  The four ml cases (20,000 results), the cert cases (12,271) and
+           every other case that decodes
+Saturated  saturation (23 results) and accept_ebch128_mixed_2 (134), the
+           cases with SAT_LIMIT below the saturated count of some frames
+Error      frame_errors, ecc_events, error_mix, fault_double,
+           fault_two_causes, regs_ecc_saturation and the abort and reset cases
+=========  ====================================================================
+
+4.5 Pattern sizing
+------------------
+
+``make sizing`` runs ``dv/model/sizing.py``, which sizes the budget of each
+code by the method of Gortan, "Otimização de algoritmos de decodificação de
+códigos de bloco por conjuntos de informação visando sua implementação em
+hardware", UTFPR 2011, section 3.2. Frames at 1, 2, 3 and 4 dB are decoded at
+B = 5 with stopping off through every prefix of the code's table whose length
+is 1 or a multiple of 4. In each 1 dB band the loss of coding gain of a prefix
+against a reference is the mean of the differences of log10 of the message bit
+error rates at the two ends of the band, divided by the fall of the prefix's
+curve over the band (section 3.2.2).
+
+The thesis sized its second implementation for 99 % of the performance of ML
+decoding (chapter 4). Read as coding gain, a band may lose 1 % of the gain that
+the reference has over uncoded BPSK at the same bit error rate. A band is
+judged only where the reference has at least 20 frame errors at both ends and
+a positive coding gain. The selected budget is the shortest prefix from which
+every longer prefix stays within the allowed loss in every judged band.
+
+The reference is exhaustive ML, first minimum, for (15,7,5) and Golay. For
+(48,24,12) and (128,64) it is the full table of 1,024 entries, as the thesis
+does for its longer codes (section 3.2.1). The full table stands for ML only
+if half of it stays within the allowed loss, and otherwise the whole table is
+selected. The run also counts the frames on which the full table finds a
+codeword nearer than the sent one, which ML must then miss too, as a lower
+bound on the ML frame errors.
+
+The results are given in the following table, with losses in dB for the bands
+1 to 2, 2 to 3 and 3 to 4 dB. The frame counts are 20,000 to 80,000 per point
+for (15,7,5), 10,000 to 40,000 for Golay, 4,000 to 20,000 for (48,24,12) and
+1,500 to 3,000 for (128,64).
+
+==========  =============  ======================  ======  ======================
+Code        Reference      Allowed loss            Budget  Loss at the budget
+==========  =============  ======================  ======  ======================
+(15,7,5)    Exhaustive ML  0.0069, 0.0124, 0.0176  8       0.0006, 0.0042, 0.0135
+Golay       Exhaustive ML  0.0109, 0.0202, 0.0280  24      0.0048, 0.0051, 0.0096
+(48,24,12)  Full table     0.0181, 0.0314, none    208     0.0149, 0.0082, 0.0568
+(128,64)    Full table     none, 0.0054, 0.0133    1,024   0, 0, 0
+==========  =============  ======================  ======  ======================
+
+The method agrees with the thesis where both give figures. With 16 candidates
+on Golay the thesis gives 0.025 to 0.031 dB (table 3.6) and this run 0.022 to
+0.042 dB. With 260 candidates on (48,24,12) the thesis gives 0.006 to 0.010 dB
+(table 3.7) and this run, with 256 entries, 0.007 and 0.012 dB in its judged
+bands.
+
+At the near-ML budget of 128, Golay loses 0.0014, 0.0030 and −0.0052 dB. The
+(48,24,12) band from 3 to 4 dB is not judged, because the full table makes
+only 3 frame errors in 20,000 frames at 4 dB. Against the ML lower bound the
+full (48,24,12) table loses at most 0.034, 0.048 and 0.077 dB in frame error
+rate.
+
+The sizing does not show that the (128,64) decoder meets the allowed loss.
+Half of its table loses 0.0233 dB against the full table from 2 to 3 dB, where
+0.0054 dB is allowed, so the full table does not stand for ML. Its coding gain from 1
+to 2 dB is negative, and the ML lower bound is too weak to bound the loss, with
+83 of 569 frame errors at 1 dB and none at 3 and 4 dB. The 1,024 entries are
+the most that the specification allows, so they are selected, and how far the
+(128,64) decoder stays from ML is not measured.
+
+``make sizing`` fails if a selected budget differs from the one that the cases
+are generated with, or if a committed table differs from a regeneration by
+``patterns.py``. Both hold in the last run. The run also lists the budgets of
+every case for each code. The cert and regress cases use the sized budgets,
+the Golay budget of 128 is the one of the near-ML acceptance, and the (128,64)
+cases use 1,024 or directed budgets. The following differences remain in the
+cases of other generators.
+
+* The (15,7,5) cases of section 3.2 use 128 entries, which for this code is
+  every mask of its seven-position window, so their search is exhaustive
+  rather than sized.
+* The qr48 and reload_live cases use 256 entries of the (48,24,12) table,
+  where 208 are selected.
+* Budgets such as 1, 3, 16 and 1,024 on Golay are directed at the pattern
+  order, the budget edges and the timing, not at decoding quality.
+
+5 Acceptance
+============
+
+5.1 Acceptance run
+------------------
+
+The acceptance run decodes 3,000 frames of the extended BCH (128,64) code in
+six case folders. ``python3 -m dv.model.gen_accept`` writes them from fixed
+seeds, together with the corner cases of section 5.4. Each folder loads slot 0
+with the code and pattern entries 0 to 1,023 of the ``ebch128`` table, spreads
+its frames evenly over 1 to 5 dB and compares every word of every result with
+the model. The folders are listed in the following table.
+
+======================  ======  ====================  ==========================
+Case                    Frames  Streams               Jobs
+======================  ======  ====================  ==========================
+accept_ebch128_mixed_0  500     Testbench defaults    Mixed, B = 5
+accept_ebch128_mixed_1  500     Testbench defaults    Mixed, B = 5
+accept_ebch128_mixed_2  500     Testbench defaults    Mixed, B = 4,
+                                                      SAT_LIMIT = 1
+accept_ebch128_mixed_3  500     Testbench defaults    Mixed, B = 3
+accept_ebch128_full_0   500     No gaps or stalls     Budget 1,024, stop off
+accept_ebch128_full_1   500     No gaps or stalls     Budget 1,024, stop off
+======================  ======  ====================  ==========================
+
+In a mixed folder each frame draws its budget from 1, 2, 3, 4, 5, 8, 13, 32,
+64, 100, 128, 255, 256, 257, 512, 777, 1,000, 1,023 and 1,024, and its stop
+rule from off, BGWG and GMD with equal weight. Over the six folders the model
+gives 96 certified, 2,770 exhausted and 134 saturated results, 203 of them
+without a runner-up. All 109 stops are BGWG stops. None of the 638 GMD jobs
+certifies, as expected at the quantizer's scale (section 2.3), so the GMD stop
+path of this code is exercised by corner_ebch128_late_stop.
+
+5.2 Latency and rate
+--------------------
+
+The full-budget folders run with ``+src_gap=0 +sink_stall=0 +max_latency=640
++max_interval=300``, so a case fails when a frame takes more than 640 cycles
+from its last input beat to the last beat of its result, or when results leave
+at a mean interval above 300 cycles (section 1.5). These are the figures of
+the requirements. With the source always busy, each first beat is held until
+the older job starts reprocessing, so every later frame waits behind a full
+issue of the older job, which is the longest wait that the admission rule
+allows. The figures measured by ``make test`` and ``make test-verilator``
+with seed 1, which agree, are given in the following table.
+
+============================  =============  ========  ===============
+Case                          Worst latency  Interval  Limits
+============================  =============  ========  ===============
+accept_ebch128_full_0         516            257.00    640, 300
+accept_ebch128_full_1         516            257.00    640, 300
+accept_ebch128_apb            532            264.34    640, 300
+corner_ebch128_deferral_rate  516            257.00    640, 300
+============================  =============  ========  ===============
+
+The mixed folders carry no limits, because their streams stall. Their worst
+latency is 513 to 515 cycles. Both limits were checked to trip. A run of
+accept_ebch128_full_0 with a latency limit of 515 cycles failed, and so did a
+run of accept_ebch128_apb with an interval limit of 263 cycles.
+
+5.3 APB traffic
+---------------
+
+accept_ebch128_apb repeats the measurement over 200 full-budget frames while
+APB reads the memories. Slot 1 holds a second copy of the code and is not
+decoded. Once the frames are queued, the case issues groups of one MEM_ADDR
+write, four MEM_CMD reads and four MEM_DATA reads. The groups rotate over the
+pattern table, slot 1, the pattern table and slot 0, which is the slot being
+decoded, and every MEM_DATA read is compared with the model. The read commands
+follow one another, so APB asks for a memory port as often as it can.
+
+The decoder loses at most one cycle in 16 to APB (doc/interface.rst section
+7.3), so the issue of 1,024 patterns can stretch from 256 to 274 cycles. The
+case keeps the limits at 640 and 300 cycles with that loss. The measured cost
+of the traffic is 16 cycles of latency and 7.3 cycles per frame. The groups
+are sized to outlast the decoding at the target rate. A copy of the case with
+a read of RESULTS after the last group was run once in the simulator and read
+200, so the traffic covered the whole stretch.
+
+5.4 Corner cases
+----------------
+
+The corner cases of the (128,64) code and of codes interleaved over both slots
+are listed in the following table. Their budget is 1,024 and they use every
+stop rule unless stated.
+
+============================  =======  =========================================
+Case                          Results  Content
+============================  =======  =========================================
+corner_ebch128_magnitudes     51       Every magnitude equal (17, −17, 31, 1,
+                                       random signs at 12, a codeword at 9),
+                                       every magnitude zero, zeros in every
+                                       third position, 80 zeros in frames at 3
+                                       to 8 dB and 10 zeros in frames at 1 to
+                                       5 dB
+corner_ebch128_dependent      54       Runs of 2 to 35 dependent columns ranked
+                                       before the last pivot, at B = 5 and 3
+corner_ebch128_deferral_rate  60       Reduction over 97 or 99 columns, stop
+                                       off, no gaps or stalls, limits 640 and
+                                       300
+corner_ebch128_budget1        40       Budget 1 at 1 to 5 dB and at 8 to 12 dB
+corner_ebch128_late_stop      137      Certification at patterns 1,001 to
+                                       1,023, back to back without gaps or
+                                       stalls, then with Golay frames of slot
+                                       1, short jobs and failed frames behind
+                                       the late stops
+corner_mixed_codes            240      Golay, (15,7,5) and (128,64) over both
+                                       slots in four groups, budgets 1 to 512
+============================  =======  =========================================
+
+The dependent columns are placed by the received values. A parity column of
+the systematic generator is the sum of the unit columns of its support, so
+when those unit columns rank first, at one magnitude, the parity columns that
+they span follow them by index and are all deferred. A second form ranks two
+parity columns first and then the other columns of their combined parity
+check, whose last column is deferred. The generator checks with the model
+that the chosen columns are deferred, and ``stim.txt`` names the ranks of the
+deferrals of every frame. In corner_ebch128_deferral_rate every unit column
+but one ranks first, so about half the parity columns are deferred before the
+last pivot.
+
+In corner_ebch128_late_stop the pattern table is loaded in reverse, so the
+masks that most often reach the best codeword come last and BGWG certifies in
+the last groups. Each budget ends 0 to 60 patterns after the certifying one,
+and every fifth frame is followed by a stop-off frame. Twelve strong frames
+certify by GMD at pattern 1,023. The frames come back to back, so that the
+next frame is ready to reprocess while the certifying group and the groups
+behind it are still in the compare and stop pipeline. The testbench sees only
+the ports, so it does not observe that overlap itself. The second part loads
+the Golay code into slot 1 at base 768, where it reads the same reversed
+entries within its window of 12, and alternates it with the late stops. The
+last part puts a budget-1 job, a length error or a configuration error behind
+each late stop.
+
+corner_mixed_codes keeps the (128,64) entries at 0 to 511, Golay at 512 to 767
+and (15,7,5) at 768 to 895. Each group alternates frames between the slots
+with stop rules and budgets that change per frame, and a slot is reloaded
+after ``S`` between groups. The groups are Golay with (128,64), (15,7,5) with
+(128,64), (15,7,5) with Golay and (128,64) with Golay, each of 24 frames a
+slot at 1 to 5 dB and 6 at 7 to 12 dB.
+
+5.5 Run time
+------------
+
+Every folder of this section runs under ``make test``, and ``make accept``
+runs them alone. A folder named in the Makefile variable ACCEPT_ONLY leaves
+``make test``. Naming accept_ebch128_mixed_1 to _3 and accept_ebch128_full_1
+there would keep one folder of each kind, and every limit, in ``make test``.
+The times measured on a shared machine, with tests on 2 jobs, are given in
+the following table.
+
+==================================================  ========
+Run                                                 Time
+==================================================  ========
+``python3 -m dv.model.gen_accept``, 13 folders      80 s
+``make accept``, simulator                          49 s
+``make test``, whole suite with these folders       3.0 min
+Verilator, these folders, including the build       2.2 min
+==================================================  ========
+
+A single folder takes 2 to 8 s in the simulator. The full-budget folders are
+the longest.
+
+6 Coverage, proofs and mutants
+==============================
+
+6.1 Coverage
+------------
+
+``make coverage`` builds every unit testbench and the top-level testbench in
+Verilator with ``--coverage-line --coverage-user`` and runs every unit test
+and case of ``make test`` with the same seed. Each run writes its own
+database, and ``verilator_coverage`` merges them and writes annotated sources
+to ``build/coverage/annotated``. ``dv/run/coverage.py`` then counts the files
+of ``rtl/hdo.f`` only, so the testbench and the checkers add no points. A
+line is covered when any point that spans it was hit in any test. Branches
+are the arms of if, else if, case and ?: as Verilator marks them, and each
+arm counts once over all instances and parameter sets. The cover properties
+of the checkers and any covergroup bins are reported one by one, with their
+hits summed over instances.
+
+The target fails when lines or branches fall below 90 %, when a cover point
+is never hit, when a test fails in Verilator, or when an exclusion row no
+longer matches its file. The uncovered lines and arms are written to
+``build/coverage/uncovered.txt``.
+
+Exclusions are kept in ``dv/cover/exclusions.tsv``. A row names a design
+file, the source text of a line, a scope (the line, the function that starts
+there, or one arm) and the reason. Rows match by text, so they follow a line
+that moves. The excluded groups are listed in the following table.
+
+=========================  =====  ==============================================
+Group                      Rows   Reason
+=========================  =====  ==============================================
+SECDED mask functions      4      Called only to set localparams, so they run
+                                  at elaboration and never in simulation
+Metric tree padding arms   2      Decided by parameters, never taken at the
+                                  shipped sizes
+State defaults             4      Reached only from a state that no assignment
+                                  writes
+Arms that end in a return  3      Verilator 5.052 never counts an if arm of a
+                                  function whose body is a return, as a small
+                                  module run here showed
+=========================  =====  ==============================================
+
+The figures measured by ``make coverage`` are given in the following table.
+
+===========================  ==========================
+Figure                       Measured
+===========================  ==========================
+Lines                        99.8 % (1,632 of 1,635)
+Branches                     99.6 % (675 of 678)
+Points excluded              20
+Cover points hit             19 of 20
+===========================  ==========================
+
+The cover property cover_close_jobs of hdo_cand_chk is never hit, so
+``make coverage`` fails.
+
+6.2 Formal proofs
+-----------------
+
+``make formal`` runs every ``formal/*/*.sby`` file with SymbiYosys on JOBS
+processes. Each file must finish within FORMAL_TIMEOUT (1,800 s), and
+``dv/run/formal.py`` then reports every task with its verdict, wall time,
+kind of proof with its depth, and engine. A task that was cut off or never
+started has no verdict and fails. The measured tasks are listed in the
+following table.
+
+=============  ============================  ===============  =====================
+Task           Proof                         Engine           Result
+=============  ============================  ===============  =====================
+flow_prove     Unbounded                     abc pdr          No verdict within a
+                                                              150 s limit
+flow_cover     Cover, depth 24               smtbmc bitwuzla  Pass, 6 s
+gje_prove      Unbounded, induction length   smtbmc bitwuzla  Pass, 89 s
+               4
+gje_cover      Cover, depth 40               smtbmc bitwuzla  Pass, 10 s
+rank_n01 to    Bounded, depth 12 to 18, one  btor btormc      n01 to n03 pass in
+rank_n16       task per job length                            16, 19 and 75 s. n04
+                                                              had no verdict after
+                                                              11 min and the run
+                                                              was stopped
+=============  ============================  ===============  =====================
+
+``make formal`` is not part of CI, because the ranking and flow proofs do
+not finish within a few minutes.
+
+6.3 Mutants
+-----------
+
+``dv/mutants/draw.py`` draws the mutant table once. It takes the design files
+of ``rtl/hdo.f`` except the package, the top level and the RAM model, and
+skips declarations, lines that name the reset and verification statements.
+A line counts as control logic when it is a condition or names a control
+signal (valid, ready, state, count, pointer, enable and similar words), and
+``shuf`` draws half of the rows from the control lines and half from the
+rest, with a random source fixed by a seed. The fault of each row is the
+first operator of a fixed list of fourteen that applies to the line, starting
+at a place set by the row number. The operators invert a condition, swap
+``&&`` with ``||``, ``+`` with ``-``, ``==`` with ``!=``, ``^`` or ``&`` with
+``|``, add one to a constant, flip a bit constant, force an enable, read
+element 0 of an array and drop an inversion. Each row names the test expected
+to catch it, chosen by the file. Later draws use ``--add`` and only add rows.
+
+``dv/mutants/run.sh`` copies the tree without its build folder to
+``build/mutants/<id>`` for each row, finds the recorded text by content (the
+recorded line number only breaks a tie between equal lines), applies the
+fault and runs the row's test in the simulator. The verdicts are listed in the
+following table.
+
+============  =================================================================
+Verdict       Meaning
+============  =================================================================
+killed        The test failed, through the scoreboard, an assertion or the
+              testbench watchdog
+survived      The test passed with the fault
+equivalent    The test passed, the row is listed in
+              ``dv/mutants/equivalent.txt`` and eqy proves the mutated module
+              equal to the original
+waived        The test passed and the row is listed in
+              ``dv/mutants/waivers.txt`` with its reason
+stale         The recorded text is no longer in the file
+no-build      The mutated design does not compile
+timeout       The wall-clock limit stopped the test
+error         No verdict could be read
+============  =================================================================
+
+``make mutants`` passes only when every row is killed, proved equivalent or
+waived, with at most two waived. A build failure or a wall-clock time-out is
+never a kill.
+
+The table ``dv/mutants/table.tsv`` holds 30 rows, 15 of them in control
+logic. ``make mutants`` kills 23 of them. The survivors are listed in the
+following table with the other tests of ``make test`` that fail with the same
+fault.
+
+====  ===========================  ==================  ============================
+Row   Line                         Named test          Tests that fail with it
+====  ===========================  ==================  ============================
+m02   hdo_ctrl_mem.sv, pending     top/ecc_events      top/regs_irq,
+      load flag                                        top/reload_live
+m05   hdo_ctrl_seq.sv, abort       top/sof_while_busy  top/abort_backpressure and
+      pending                                          five more
+m13   hdo_ctrl_mem.sv, APB read    top/ecc_events      top/registers and three
+      of a slot                                        more
+m17   hdo_ctrl_regs.sv, reserved   top/registers       None. eqy proves the module
+      byte of a merged write                           unchanged
+m18   hdo_metric.sv, fresh flag    top/golay_runner    top/abort_backpressure,
+      on flush                                         abort_stages, abort_sweep
+m23   hdo_ctrl_mem.sv, queue       top/ecc_events      top/abort_stages,
+      write pointer reset                              abort_sweep, regs_irq
+m25   hdo_cand.sv, double-beat     top/golay_stop_off  None
+      flag reset
+====  ===========================  ==================  ============================
+
+6.4 Run time
+------------
+
+The CI targets were timed on a shared 8-core machine with JOBS=2, which
+keeps each target to about two cores. The times of separate runs are given
+in the following table.
+
+==============  ========
+Target          Time
+==============  ========
+make lint       14 s
+make test       118 s
+make elab       1 s
+make coverage   354 s
+make mutants    25 s
+==============  ========
+
+The whole CI command took 8.1 minutes and 17 minutes of processor time, so
+it needs about 9 minutes on two cores. An equivalence proof of a mutant by
+eqy takes about 4.5 minutes more.
