@@ -274,11 +274,23 @@ module hdo_ingest
     end
   end
 
+  // Lanes inside the frame are decoded a stage early to keep the compare off
+  // the magnitude sum
+  logic [SYMS_PER_BEAT-1:0] load_used;
+
+  always_comb begin
+    for (int lane = 0; lane < SYMS_PER_BEAT; lane++) begin
+      load_used[lane] = (int'(s1_load_beat) * SYMS_PER_BEAT + lane) <
+                        int'(s1_load_token.desc.slot_param.n);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (s1_load) begin
-      s1_beat  <= s1_load_beat;
-      s1_data  <= s1_load_data;
-      s1_token <= s1_load_token;
+      s1_beat   <= s1_load_beat;
+      s1_data   <= s1_load_data;
+      s1_token  <= s1_load_token;
+      lane_used <= load_used;
     end
   end
 
@@ -294,7 +306,6 @@ module hdo_ingest
       lane_hd[lane]   = lane_soft[lane][SOFT_W];
       lane_sat[lane]  = (lane_abs[lane] >= (SOFT_W + 1)'(MAG_MAX));
       lane_mag[lane]  = lane_sat[lane] ? MAG_W'(MAG_MAX) : lane_abs[lane][MAG_W-1:0];
-      lane_used[lane] = (int'(s1_beat) * SYMS_PER_BEAT + lane) < int'(s1_token.desc.slot_param.n);
       if (lane_used[lane]) begin
         beat_mag_sum   = beat_mag_sum + LANE_SUM_W'(lane_mag[lane]);
         beat_sat_count = beat_sat_count + LANE_CNT_W'(lane_sat[lane]);
