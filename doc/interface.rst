@@ -110,8 +110,9 @@ A beat that arrives outside a frame without start of frame set is discarded.
 This is the state after reset and after a frame that ended in an error, until
 the next start of frame. BEATS_DISCARDED counts every discarded beat: beats
 outside a frame, beats after a missing TLAST through the next TLAST, the beats
-after the first of a frame with a configuration error, and the rest of a frame
-cut by an abort.
+after the first of a frame with a configuration error, and the beats of a
+frame cut by an abort that arrive after the cycle in which the abort takes
+effect.
 
 3.4 Frame errors
 ----------------

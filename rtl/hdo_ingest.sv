@@ -5,7 +5,9 @@
 module hdo_ingest
   import hdo_pkg::*;
 #(
-    parameter int NMAX = hdo_pkg::NMAX
+    parameter int NMAX     = hdo_pkg::NMAX,
+    parameter int KMAX     = hdo_pkg::KMAX,
+    parameter int PATTERNS = hdo_pkg::PATTERNS
 ) (
     input logic clk,
     input logic rst_n,

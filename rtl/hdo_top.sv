@@ -153,7 +153,9 @@ module hdo_top
   // Front end
   // ---------------------------------------------------------------------------
   hdo_ingest #(
-      .NMAX(NMAX)
+      .NMAX    (NMAX),
+      .KMAX    (KMAX),
+      .PATTERNS(PATTERNS)
   ) u_ingest (
       .clk                    (clk),
       .rst_n                  (rst_n_sync),
