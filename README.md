@@ -58,8 +58,8 @@ The command that CI runs is:
 make -k lint test elab coverage mutants
 ```
 
-It takes about 9 minutes on two cores. The other targets are
-`make test-verilator`, `make accept`, `make formal`, `make synth` (optionally
+The other targets are `make test-verilator`, `make accept`,
+`make accept-ml`, `make sizing`, `make formal`, `make synth` (optionally
 `TOP=<module>` for one unit) and `make cases`. Coverage, proofs and mutants are
 described in doc/verification.rst.
 Every build product goes to build/. The reference model needs Python 3 with
@@ -69,28 +69,50 @@ given in tools/README.rst.
 
 ## 4 Measured results
 
-The results are listed in the following table with the target that measures
-each one.
+The results are listed in the following table with the target that measured
+each one. Timing figures are from synthesis at 1,667 ps with an 83 ps setup
+margin, on the ASAP7 slow corner. Layout has not been run.
 
-| Result | Target | Measured | Make target |
+| Result | Requirement | Measured | Make target |
 |---|---|---|---|
-| Latency, (128,64), 1,024 patterns, stop off | ≤ 640 cycles | Not yet measured | make test |
-| Sustained rate, (128,64) | ≤ 300 cycles a frame | Not yet measured | make test |
-| Worst slack at 1,667 ps, slow corner | ≥ 0 ps | Not yet measured | make synth |
-| Cells and flops | | Not yet measured | make synth |
-| Line and branch coverage | ≥ 90 % | 100.0 % of lines, 100.0 % of branches, 23 points excluded | make coverage |
-| Cover points hit | All | 19 of 20 | make coverage |
-| Golay frame errors against exhaustive ML | ≤ 1.05 times | Not yet measured | |
-| Mutants killed | 30 drawn, at most 2 waived | 23 killed, 7 survived | make mutants |
+| Latency, (128,64), 1,024 patterns, stop off | ≤ 640 cycles | 516 cycles worst, 1,000 frames (``accept_ebch128_full_*``) | make test |
+| Sustained rate, (128,64), 1,024 patterns, stop off | ≤ 300 cycles a frame | 257.0 cycles a frame | make test |
+| Latency and rate with continuous APB memory reads | ≤ 640, ≤ 300 | 532 cycles, 264.3 cycles a frame (``accept_ebch128_apb``) | make test |
+| (128,64) results equal to the model | 3,000 frames, 1 to 5 dB | 3,000 of 3,000, random backpressure | make test |
+| Golay frame errors, 128 patterns, 3 dB, 20,000 frames | ≤ 1.05 times exhaustive ML | 250 against 247 (1.012) | make accept-ml |
+| Certified frames differing from exhaustive ML | 0 | 0 of 11,729 (Golay and (15,7,5), BGWG and GMD, B = 3, 4, 5) | make accept-ml |
+| Worst setup slack, whole design | ≥ 0 ps | +5.0 ps by the layout estimate, −55.4 ps with ideal clocks | make synth |
+| Worst setup slack, reduction loop alone | ≥ 0 ps | +38.0 ps by the layout estimate, +105.0 ps with ideal clocks | make synth TOP=hdo_gje_pivot |
+| Cells, flops and area | | 187,910 cells, 36,847 flops, 32,619 µm² | make synth |
+| Ranking time, 128 symbols | about 70 cycles | 71 cycles | make test (rank unit test) |
+| Reduction time | one column a cycle | columns processed plus 6 cycles | make test (reduction unit test) |
+| Line and branch coverage | ≥ 90 % | 100.0 % of lines, 100.0 % of branches, 23 points excluded with reasons | make coverage |
+| Cover points hit | All | 20 of 20 | make coverage |
+| Mutants | 30 drawn, at most 2 waived | 28 killed, 1 proved equivalent, 1 waived | make mutants |
+
+The pattern budget of each code, chosen against a loss of 1 % of the coding
+gain of the full table (thesis section 3.2), is given in the following table.
+
+| Code | Budget | Make target |
+|---|---|---|
+| BCH (15,7,5) | 8 | make sizing |
+| Extended Golay (24,12,8) | 24 | make sizing |
+| (48,24,12) | 208 | make sizing |
+| Extended BCH (128,64,22) | 1,024 | make sizing |
 
 ## 5 Known issues
 
-The known issues are listed in the following table. Failing tests that do not
-fail make test are listed in dv/known_failures.txt.
+The known issues are listed in the following table. No test in the suite
+fails, so dv/known_failures.txt is empty.
 
 | Issue | Reason |
 |---|---|
-| Layout and equivalence checking are not yet present | Not yet built |
-| make coverage fails | Cover point cover_close_jobs of hdo_cand_chk is never hit |
-| make mutants fails | Mutants m02, m05, m13, m17, m18, m23 and m25 survive their named tests |
-| make formal is not part of CI | The ranking proof does not finish within minutes |
+| Layout, routed timing at both corners, equivalence of the routed netlist and the netlist test from X are not yet run | make pnr is not yet built |
+| Whole-design slack with ideal clocks is −55.4 ps | The select of the ranking's suffix-sum step drives 256 multiplexers before buffering; the layout estimate, which includes repair, meets with +5.0 ps |
+| 36,847 flops against about 25,000 in the plan | Pipeline copies of the four 128-bit candidate codewords in the metric and stop units |
+| (128,64) is not shown to be within a loss of ML | Exhaustive ML is out of reach and the lower bound on ML errors is too weak, so the sizing keeps the full table |
+| GMD almost never certifies between 1 and 5 dB at the quantizer scale | The GMD cases add frames at 9 to 13 dB so that the stop path is exercised |
+| The near-ML figure depends on the ML tie rule | Ties go to the lowest message; counting every tie against the sent word as an ML success gives 234 errors and a ratio of 1.068 |
+| ``abort_sweep`` accepts either the decoded or the aborted result for jobs near the abort | Which jobs an abort reaches depends on timing that the ports do not show; ``abort_stages`` checks the stage-controlled aborts exactly |
+| The testbench only notes, and does not fail, a frame that was queued without an expected result | Cases with resets skip lost results by design |
+| No test of an ECC event meeting a clearing write or a generator event in the same cycle, nor of 32-bit counter wrap | Not yet written |
