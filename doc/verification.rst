@@ -96,7 +96,9 @@ aborted depends on timing, so the lines of the jobs that may be in flight when
 case before reset.
 
 Every accepted start of frame makes exactly one job and one result, so ``S``
-waits for as many results as start-of-frame beats have been queued.
+waits for as many results as start-of-frame beats have been queued, and a case
+whose count of start-of-frame beats differs from its count of expected results
+fails at the end.
 
 1.3 Options
 -----------

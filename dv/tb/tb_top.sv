@@ -582,12 +582,14 @@ module tb_top;
       while (!source_idle || results_done < test_case.results.size()) @(negedge clk);
       waiting = 0;
       repeat (drain) @(negedge clk);
+      // Every start of frame becomes exactly one job, so a frame queued
+      // without an expected result is a fault of the case
       if (sof_queued != test_case.results.size())
-        $display(
-            "note: %0d start-of-frame beats for %0d expected results",
-            sof_queued,
-            test_case.results.size()
-        );
+        fail($sformatf(
+             "%0d start-of-frame beats for %0d expected results",
+             sof_queued,
+             test_case.results.size()
+             ));
       finish_case();
     end
   end

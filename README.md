@@ -114,5 +114,4 @@ fails, so dv/known_failures.txt is empty.
 | GMD almost never certifies between 1 and 5 dB at the quantizer scale | The GMD cases add frames at 9 to 13 dB so that the stop path is exercised |
 | The near-ML figure depends on the ML tie rule | Ties go to the lowest message; counting every tie against the sent word as an ML success gives 234 errors and a ratio of 1.068 |
 | ``abort_sweep`` accepts either the decoded or the aborted result for jobs near the abort | Which jobs an abort reaches depends on timing that the ports do not show; ``abort_stages`` checks the stage-controlled aborts exactly |
-| The testbench only notes, and does not fail, a frame that was queued without an expected result | Cases with resets skip lost results by design |
 | No test of an ECC event meeting a clearing write or a generator event in the same cycle, nor of 32-bit counter wrap | Not yet written |
