@@ -90,6 +90,21 @@ margin, on the ASAP7 slow corner. Layout has not been run.
 | Cover points hit | All | 20 of 20 | make coverage |
 | Mutants | 30 drawn, at most 2 waived | 28 killed, 1 proved equivalent, 1 waived | make mutants |
 
+Each unit synthesized alone gives the figures in the following table
+(``make synth TOP=<unit>``). Unit runs charge a fifth of the period as delay on
+every input and output, including those that a flop drives in the full design.
+
+| Unit | Slack, layout estimate | Slack, ideal clocks | Cells | Flops |
+|---|---|---|---|---|
+| hdo_ingest | +33.0 ps | +118.2 ps | 7,124 | 2,010 |
+| hdo_rank | +17.0 ps | +36.0 ps | 17,496 | 4,075 |
+| hdo_gje | +62.0 ps | −15.2 ps | 54,515 | 9,778 |
+| hdo_reenc | +68.0 ps | +170.0 ps | 34,136 | 7,182 |
+| hdo_cand | +29.0 ps | +363.9 ps | 27,351 | 1,111 |
+| hdo_metric | +27.0 ps | +51.4 ps | 21,820 | 4,487 |
+| hdo_stop | +59.0 ps | +36.6 ps | 31,457 | 6,255 |
+| hdo_ctrl | +115.0 ps | +102.1 ps | 9,781 | 2,162 |
+
 The pattern budget of each code, chosen against a loss of 1 % of the coding
 gain of the full table (thesis section 3.2), is given in the following table.
 
@@ -108,7 +123,7 @@ fails, so dv/known_failures.txt is empty.
 | Issue | Reason |
 |---|---|
 | Layout, routed timing at both corners, equivalence of the routed netlist and the netlist test from X are not yet run | make pnr is not yet built |
-| Whole-design slack with ideal clocks is −55.4 ps | The select of the ranking's suffix-sum step drives 256 multiplexers before buffering; the layout estimate, which includes repair, meets with +5.0 ps |
+| Whole-design slack with ideal clocks is −55.4 ps, and hdo_gje alone −15.2 ps | The worst whole-design path is the select of the ranking's suffix-sum step, which drives 256 multiplexers before buffering; the layout estimate, which includes repair, meets in every run |
 | 36,847 flops against about 25,000 in the plan | Pipeline copies of the four 128-bit candidate codewords in the metric and stop units |
 | (128,64) is not shown to be within a loss of ML | Exhaustive ML is out of reach and the lower bound on ML errors is too weak, so the sizing keeps the full table |
 | GMD almost never certifies between 1 and 5 dB at the quantizer scale | The GMD cases add frames at 9 to 13 dB so that the stop path is exercised |
