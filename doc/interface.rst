@@ -107,6 +107,10 @@ last beat, ``s_axis_tready`` is high in every cycle, so a frame is never stalled
 halfway.
 
 A beat that arrives outside a frame without start of frame set is discarded.
+
+Once the back end has delivered a job's result to the result FIFO, the last
+beat of that result leaves within 8 cycles while ``m_axis_tready`` is held
+high, because at most one older result can be ahead of it.
 This is the state after reset and after a frame that ended in an error, until
 the next start of frame. BEATS_DISCARDED counts every discarded beat: beats
 outside a frame, beats after a missing TLAST through the next TLAST, the beats
@@ -476,7 +480,8 @@ is kept. The working-array load of an aborted job stops, and rows not yet read
 log no ECC event. STATUS.ABORT_PENDING is set until the last aborted result is
 committed, then ABORT_DONE is raised and admission resumes. A second abort
 while one is pending changes nothing. An abort with no job in flight completes
-at once.
+one cycle after the CONTROL write. With ``m_axis_tready`` held high, an abort
+completes within 5 cycles of the CONTROL write.
 
 11 Reset
 ========
@@ -535,3 +540,7 @@ ready. Both figures also hold with continuous APB memory traffic, which takes
 at most one port cycle in 16 from the decoder. With stopping on, the search
 ends at the certifying pattern, and the patterns already in the pipeline are
 discarded.
+
+Once the back end has delivered a job's result to the result FIFO, the last
+beat of that result leaves within 8 cycles while ``m_axis_tready`` is held
+high, because at most one older result can be ahead of it.

@@ -11,3 +11,4 @@ rtl/sva/hdo_ram_sp_chk.sv
 rtl/sva/hdo_rank_chk.sv
 rtl/sva/hdo_reenc_chk.sv
 rtl/sva/hdo_stop_chk.sv
+rtl/sva/hdo_flow_chk.sv
