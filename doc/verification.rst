@@ -917,21 +917,39 @@ following table.
 =============  ============================  ===============  =====================
 Task           Proof                         Engine           Result
 =============  ============================  ===============  =====================
-flow_prove     Unbounded                     abc pdr          No verdict within a
-                                                              150 s limit
+flow_prove     Unbounded                     abc pdr          Pass, 247 to 333 s
 flow_cover     Cover, depth 24               smtbmc bitwuzla  Pass, 6 s
 gje_prove      Unbounded, induction length   smtbmc bitwuzla  Pass, 89 s
                4
 gje_cover      Cover, depth 40               smtbmc bitwuzla  Pass, 10 s
-rank_n01 to    Bounded, depth 12 to 18, one  btor btormc      n01 to n03 pass in
-rank_n16       task per job length                            16, 19 and 75 s. n04
-                                                              had no verdict after
-                                                              11 min and the run
-                                                              was stopped
+rank_n01 to    Bounded, depth 12, one task   btor btormc      Pass, 3, 6 and 53 s
+rank_n03       per job length 1 to 3
 =============  ============================  ===============  =====================
 
-``make formal`` is not part of CI, because the ranking and flow proofs do
-not finish within a few minutes.
+The proofs check the following properties at NMAX = 16 and KMAX = 8.
+
+* Ranking (``formal/rank``): the ranks written form a permutation of the n
+  positions, they follow the coarse magnitude in descending order with ties in
+  position order, and the job completes within its latency.
+* Reduction (``formal/gje``): pivot columns remain unit vectors, pivots plus
+  deferred columns equal the columns processed, and the working rows stay in
+  the row space of the loaded rows, checked against a shadow transform.
+* Job flow (``formal/flow``, on the sequencer and the result formatter): every
+  admitted job leaves the result stream exactly once, in admission order and
+  with the length of its kind; at most two jobs are in flight; no result meets
+  a full FIFO; admission and credit follow the rules of the specification; and
+  with the sink always ready a delivered result leaves within 8 cycles and an
+  abort completes within 5 cycles. The proof assumes reset only at the start,
+  and an environment that admits only under ``admit_ok``, starts only under
+  credit and returns one result per started job in order. The checker
+  ``hdo_flow_chk`` asserts those assumptions against the real units in every
+  top-level test.
+
+``make formal`` is part of CI. The ranking proof covers job lengths 1 to 3
+only. Length 4 was proven once in a 30-minute run outside the target, and
+lengths 5 to 16 gave no verdict within the time tried, either as bounded
+checks per length or as one k-induction task with the length free, so they
+are a known gap that the ranking checker covers only in simulation.
 
 6.3 Mutants
 -----------

@@ -579,6 +579,20 @@ def abort_stages():
     case.either.discard(first + 2)
     finish_round()
     case.read(blk.RESULTS)
+
+    case.comment("abort with no job in flight and a full FIFO completes at once")
+    case.sink_hold()
+    short_job()
+    short_job(dec.STOP_OFF)
+    case.wait(600)
+    case.abort(len(case.block.results))
+    case.wait(5)
+    case.expect_status(0x0)
+    case.read(blk.IRQ_STATUS, blk.IRQ_ABORT_DONE)
+    case.irq()
+    case.sink_release()
+    case.sync()
+    case.clear_irq()
     return case
 
 

@@ -55,7 +55,7 @@ The features are listed in the following table.
 The command that CI runs is:
 
 ```
-make -k lint test elab coverage mutants
+make -k lint test elab coverage mutants formal
 ```
 
 The other targets are `make test-verilator`, `make accept`,
@@ -89,6 +89,7 @@ margin, on the ASAP7 slow corner. Layout has not been run.
 | Line and branch coverage | ≥ 90 % | 100.0 % of lines, 100.0 % of branches, 23 points excluded with reasons | make coverage |
 | Cover points hit | All | 20 of 20 | make coverage |
 | Mutants | 30 drawn, at most 2 waived | 28 killed, 1 proved equivalent, 1 waived | make mutants |
+| Proofs at NMAX = 16, KMAX = 8 | Ranking, reduction, job flow | Reduction and job flow unbounded; ranking bounded for job lengths 1 to 3 only | make formal |
 
 Each unit synthesized alone gives the figures in the following table
 (``make synth TOP=<unit>``). Unit runs charge a fifth of the period as delay on
@@ -129,4 +130,5 @@ fails, so dv/known_failures.txt is empty.
 | GMD almost never certifies between 1 and 5 dB at the quantizer scale | The GMD cases add frames at 9 to 13 dB so that the stop path is exercised |
 | The near-ML figure depends on the ML tie rule | Ties go to the lowest message; counting every tie against the sent word as an ML success gives 234 errors and a ratio of 1.068 |
 | ``abort_sweep`` accepts either the decoded or the aborted result for jobs near the abort | Which jobs an abort reaches depends on timing that the ports do not show; ``abort_stages`` checks the stage-controlled aborts exactly |
+| The ranking proof covers job lengths 1 to 3 of 16 | Length 4 took 30 minutes and longer jobs gave no verdict, as bounded checks and as k-induction; the ranking checker covers every length in simulation |
 | No test of an ECC event meeting a clearing write or a generator event in the same cycle, nor of 32-bit counter wrap | Not yet written |
