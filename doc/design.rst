@@ -116,3 +116,25 @@ deasserts two cycles after ``rst_n`` rises, and it resets all control state.
 ``rst_n_ram`` is ``rst_n`` passed through two flops in both directions, and it
 synchronously resets the flops that drive RAM pins, so an asynchronous
 assertion never changes a RAM address or enable between clock edges.
+
+4 Pipeline
+==========
+
+The latency of each unit is given in the following table for a (128,64) job.
+The front end (ranking, reduction and re-encoding) of one job runs while the
+previous job is searched, so the frame rate is set by the search at 256 cycles
+for 1,024 patterns plus a few cycles between jobs.
+
+============  ====================================  ===========================
+Unit          Latency                               (128,64), full table
+============  ====================================  ===========================
+hdo_rank      2·ceil(n/4) + 7 cycles                71 cycles
+hdo_gje       Columns processed + 6 cycles          Up to 113 cycles
+hdo_reenc     36 cycles at k = 64                   36 cycles
+hdo_cand      One word a cycle, reads 3 cycles      256 cycles of issue
+hdo_metric    5 cycles                              5 cycles
+hdo_stop      5 cycles                              5 cycles
+============  ====================================  ===========================
+
+APB takes a memory port at most once in 16 cycles while the decoder reads it,
+which stretches a search of 1,024 patterns to at most 274 cycles.
