@@ -238,7 +238,11 @@ n − t to n − 1, M = Σ m[p] over the frame, and MRB the set of pivot columns
 * BGWG certifies s when no position p outside the MRB and outside T has
   cw_s[p] ≠ hd[p] with m[p] > 0, and λ_s < Σ f[p] over the positions p in T with
   cw_s[p] = hd[p].
-* GMD certifies s when 31·(n − d) < M − 2·λ_s.
+* GMD certifies s when A·(n − d) < M − 2·λ_s, where A is the largest m[p] of
+  the frame. The GMD bound holds for any scale at or above every magnitude of
+  the frame, so the frame's own largest magnitude gives the tightest test that
+  is still a theorem. A frame with A = 0 has M = λ_s = 0 and is never certified
+  by GMD, because every codeword then has the same metric.
 
 Both tests are strict, so a certified codeword is the unique minimum of λ over
 the whole code, and the test uses the magnitudes as delivered whatever B is.

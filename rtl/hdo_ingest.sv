@@ -259,6 +259,7 @@ module hdo_ingest
   logic   [SYMS_PER_BEAT-1:0]            lane_used;
   logic   [   LANE_SUM_W-1:0]            beat_mag_sum;
   logic   [   LANE_CNT_W-1:0]            beat_sat_count;
+  logic   [        MAG_W-1:0]            beat_mag_max;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -302,6 +303,7 @@ module hdo_ingest
   always_comb begin
     beat_mag_sum   = '0;
     beat_sat_count = '0;
+    beat_mag_max   = '0;
     for (int lane = 0; lane < SYMS_PER_BEAT; lane++) begin
       lane_soft[lane] = {s1_data[lane*LANE_W+SOFT_W-1], s1_data[lane*LANE_W+:SOFT_W]};
       lane_abs[lane]  = lane_soft[lane][SOFT_W] ? -lane_soft[lane] : lane_soft[lane];
@@ -311,6 +313,9 @@ module hdo_ingest
       if (lane_used[lane]) begin
         beat_mag_sum   = beat_mag_sum + LANE_SUM_W'(lane_mag[lane]);
         beat_sat_count = beat_sat_count + LANE_CNT_W'(lane_sat[lane]);
+        if (lane_mag[lane] > beat_mag_max) begin
+          beat_mag_max = lane_mag[lane];
+        end
       end
     end
   end
@@ -348,10 +353,14 @@ module hdo_ingest
   token_t                  s2_token;
   logic   [LANE_SUM_W-1:0] s2_mag_sum;
   logic   [LANE_CNT_W-1:0] s2_sat_count;
+  logic   [     MAG_W-1:0] s2_mag_max;
   logic   [  METRIC_W-1:0] mag_acc;
   logic   [     SAT_W-1:0] sat_acc;
   logic   [  METRIC_W-1:0] mag_total;
   logic   [     SAT_W-1:0] sat_total;
+  logic   [     MAG_W-1:0] max_acc;
+  logic   [     MAG_W-1:0] max_before;
+  logic   [     MAG_W-1:0] max_total;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -372,16 +381,20 @@ module hdo_ingest
       s2_token     <= s1_token;
       s2_mag_sum   <= s1_write ? beat_mag_sum : '0;
       s2_sat_count <= s1_write ? beat_sat_count : '0;
+      s2_mag_max   <= s1_write ? beat_mag_max : '0;
     end
   end
 
   assign mag_total = (s2_first ? '0 : mag_acc) + METRIC_W'(s2_mag_sum);
   assign sat_total = (s2_first ? '0 : sat_acc) + SAT_W'(s2_sat_count);
+  assign max_before = s2_first ? '0 : max_acc;
+  assign max_total = (s2_mag_max > max_before) ? s2_mag_max : max_before;
 
   always_ff @(posedge clk) begin
     if (s2_valid) begin
       mag_acc <= mag_total;
       sat_acc <= sat_total;
+      max_acc <= max_total;
     end
   end
 
@@ -410,6 +423,7 @@ module hdo_ingest
       out_token           <= s2_token;
       out_token.sat_count <= sat_total;
       out_token.mag_sum   <= mag_total;
+      out_token.mag_max   <= max_total;
     end
   end
 

@@ -157,6 +157,7 @@ package hdo_pkg;
     cause_e              cause;
     logic [SAT_W-1:0]    sat_count;
     logic [METRIC_W-1:0] mag_sum;
+    logic [MAG_W-1:0]    mag_max;
   } token_t;
 
   // ---------------------------------------------------------------------------

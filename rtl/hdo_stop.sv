@@ -46,7 +46,7 @@ module hdo_stop
 );
 
   localparam int POS_W = $clog2(NMAX);
-  localparam int SCALE_W = METRIC_W + 1;
+  localparam int SCALE_W = MAG_W + D_W;
   localparam int ROOM_W = METRIC_W + 2;
 
   // ---------------------------------------------------------------------------
@@ -105,7 +105,7 @@ module hdo_stop
       compare_s1   <= metric_stop_compare;
       threshold_s1 <= threshold;
       margin_s1    <= margin;
-      gmd_scale_s1 <= (SCALE_W'(n_minus_d) << 5) - SCALE_W'(n_minus_d);
+      gmd_scale_s1 <= SCALE_W'(metric_stop_group.token.mag_max) * SCALE_W'(n_minus_d);
     end
   end
 
@@ -237,7 +237,7 @@ module hdo_stop
     end
   end
 
-  // GMD room is M - 31(n - d), which may be negative
+  // GMD room is M - A(n - d), which may be negative
   always_ff @(posedge clk) begin
     if (valid_s1) begin
       group_s2     <= group_s1;
