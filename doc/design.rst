@@ -86,19 +86,61 @@ request returns the four corrected patterns and their ECC flags with
 
 hdo_cand sends one beat per group of four patterns, tagged with the token and
 the pattern number of lane 0, and a beat with ``last`` set ends every job. A
-job that carries an error produces only that last beat. ``stop_cand_halt``
-names a context whose search has ended (certified or uncorrectable pattern).
-hdo_cand then stops issuing for it and sends its last beat. Beats of a halted
-job that are already in flight are ignored downstream.
+job that carries an error produces only that last beat. Each valid lane
+carries its 24-bit mask (bits at and above W already cleared), its weight w,
+its ECC flags and its candidate codeword. ``stop_cand_halt`` names a context
+whose search has ended (certified or uncorrectable pattern). hdo_cand then
+stops issuing for it and sends its last beat. Beats of a halted job that are
+already in flight are ignored downstream.
+
+The candidate codeword is read only by the first stage of hdo_metric and of
+hdo_stop, which both take the beat from hdo_cand in the same cycle. From there
+on a lane is carried by its mask, its weight, its ECC flags and the values
+formed from the codeword, never by the codeword itself.
 
 hdo_metric scores each valid lane, compares in pattern order and attaches, for
 each lane, whether it is a new best and the runner-up as of that lane. A lane
 with an uncorrectable pattern, and every later lane of the job, is not scored.
-On the last beat it adds the final best state and the best codeword.
+Its running state holds the best metric, runner-up, pattern number and the
+best pattern's mask. On the last beat it adds this final state.
 
-hdo_stop tests every new best in pattern order, filters ECC events by the rule
-of the interface specification (section 9.2), and emits exactly one result per
-job in order.
+hdo_stop forms each lane's stop terms from the beat while the discrepancy
+trees of hdo_metric run. They are the BGWG position test (some position
+outside the MRB and outside T where the codeword differs from hd and m > 0)
+and the tail sum (the sum of f over T where the codeword agrees with hd), with
+T taken from the lane's own weight. Whether a lane will be a new best is not
+known yet, so the terms are formed for every valid lane and delayed to meet the
+lane's compare record from hdo_metric. hdo_stop then tests every new best in
+pattern order, filters ECC events by the rule of the interface specification
+(section 9.2), and emits exactly one result per job in order.
+
+The result carries the mask of its pattern, and its codeword is rebuilt once,
+in the last stage of hdo_stop, as the base codeword of the job's context XORed
+with the window rows of that context named by the mask. The rebuild has its
+own read port on the window and base banks, so it never waits for hdo_cand,
+and it uses only mask bits below W. Both banks of a context stay unchanged
+until the job's result is committed, because the next job of that context is
+admitted only after the commit (section 2.2). A flush drops a result that is
+still in the rebuild stage, like every other beat in flight.
+
+The timing of one beat through both units, counted from the cycle in which it
+leaves hdo_cand, is given in the following table.
+
+=====  ============================================  ==========================================
+Cycle  hdo_metric                                    hdo_stop
+=====  ============================================  ==========================================
+1      Mask and first adder stage of λ               Bank read (hd, f, rank, MRB), T threshold
+                                                     per lane from w
+2      Second adder stage                            Position test, first adder stage of tail
+                                                     sum
+3      Third adder stage, λ per lane                 Second adder stage
+4      Order within the group                        Third adder stage, tail sum per lane
+5      Running best, compare record out              Terms wait for the compare record
+6                                                    BGWG and GMD test per lane
+7                                                    First ending lane, verdict, halt, ECC
+                                                     commit, result fields
+8                                                    Codeword rebuild, result out
+=====  ============================================  ==========================================
 
 2.6 Flush
 ---------
@@ -133,7 +175,7 @@ hdo_gje       Columns processed + 6 cycles          Up to 113 cycles
 hdo_reenc     36 cycles at k = 64                   36 cycles
 hdo_cand      One word a cycle, reads 3 cycles      256 cycles of issue
 hdo_metric    5 cycles                              5 cycles
-hdo_stop      5 cycles                              5 cycles
+hdo_stop      3 cycles after hdo_metric              3 cycles
 ============  ====================================  ===========================
 
 APB takes a memory port at most once in 16 cycles while the decoder reads it,
