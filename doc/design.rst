@@ -90,8 +90,11 @@ job that carries an error produces only that last beat. Each valid lane
 carries its 24-bit mask (bits at and above W already cleared), its weight w,
 its ECC flags and its candidate codeword. ``stop_cand_halt`` names a context
 whose search has ended (certified or uncorrectable pattern). hdo_cand then
-stops issuing for it and sends its last beat. Beats of a halted job that are
-already in flight are ignored downstream.
+stops issuing for it and sends its last beat. A halt is acted on only while
+the named context's job is being issued, so a halt that arrives after that
+job's last beat has left is dropped. Jobs follow one another in the stream and
+never interleave, so hdo_stop ignores every beat from the lane that ended a job
+up to and including that job's last beat.
 
 The candidate codeword is read only by the first stage of hdo_metric and of
 hdo_stop, which both take the beat from hdo_cand in the same cycle. From there
@@ -103,6 +106,11 @@ each lane, whether it is a new best and the runner-up as of that lane. A lane
 with an uncorrectable pattern, and every later lane of the job, is not scored.
 Its running state holds the best metric, runner-up, pattern number and the
 best pattern's mask. On the last beat it adds this final state.
+
+hdo_ingest forms M, the sum, and A, the largest, of the clipped 5-bit
+magnitudes at positions below n, from the values written to the symbol bank,
+and the token carries both from there on. hdo_stop tests GMD as
+A·(n − d) + 2λ < M on 14-bit values, so no term can wrap.
 
 hdo_stop forms each lane's stop terms from the beat while the discrepancy
 trees of hdo_metric run. They are the BGWG position test (some position
@@ -118,10 +126,14 @@ The result carries the mask of its pattern, and its codeword is rebuilt once,
 in the last stage of hdo_stop, as the base codeword of the job's context XORed
 with the window rows of that context named by the mask. The rebuild has its
 own read port on the window and base banks, so it never waits for hdo_cand,
-and it uses only mask bits below W. Both banks of a context stay unchanged
+and it uses only mask bits below W. A result with an error cause, an
+uncorrectable pattern included, is not rebuilt and carries an all-zero
+codeword. The ECC events of a beat leave hdo_stop together with the result that
+the beat ends, through the same stage. Both banks of a context stay unchanged
 until the job's result is committed, because the next job of that context is
-admitted only after the commit (section 2.2). A flush drops a result that is
-still in the rebuild stage, like every other beat in flight.
+admitted only after the commit (section 2.2). A flush drops a result and its ECC
+events while they are still in the rebuild stage, like every other beat in
+flight.
 
 The timing of one beat through both units, counted from the cycle in which it
 leaves hdo_cand, is given in the following table.
@@ -129,8 +141,9 @@ leaves hdo_cand, is given in the following table.
 =====  ============================================  ==========================================
 Cycle  hdo_metric                                    hdo_stop
 =====  ============================================  ==========================================
-1      Mask and first adder stage of λ               Bank read (hd, f, rank, MRB), T threshold
-                                                     per lane from w
+1      Mask and first adder stage of λ               Bank read (hd, f, rank, MRB), difference
+                                                     vector cw ⊕ hd per lane, T threshold per
+                                                     lane from w
 2      Second adder stage                            Position test, first adder stage of tail
                                                      sum
 3      Third adder stage, λ per lane                 Second adder stage
