@@ -148,8 +148,11 @@ module hdo_gje #(
     end
   end
 
+  // The token and the job parameters are taken in every idle cycle, so the
+  // last one taken is the accepted token and the port valid reaches only the
+  // few flops that start the job.
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (idle) begin
       token_q       <= rank_gje_token;
       token_q.cause <= accept_cause;
     end else if (finish && shortfall) begin
@@ -182,8 +185,8 @@ module hdo_gje #(
     end else if (ctrl_all_flush) begin
       issuing     <= 1'b0;
       issue_index <= '0;
-    end else if (job_start) begin
-      issuing     <= 1'b1;
+    end else if (idle) begin
+      issuing     <= job_start;
       issue_index <= '0;
       last_index  <= POS_W'(rank_gje_token.desc.slot_param.n - 1'b1);
     end else if (issue_valid) begin
@@ -204,7 +207,7 @@ module hdo_gje #(
       .clk            (clk),
       .rst_n          (rst_n),
       .flush          (ctrl_all_flush),
-      .job_start      (job_start),
+      .job_idle       (idle),
       .job_k          (job_k),
       .issue_valid    (issue_valid),
       .issue_col      (issue_col),

@@ -11,7 +11,7 @@ module hdo_gje_pivot #(
 
     // Job control
     input logic                      flush,
-    input logic                      job_start,
+    input logic                      job_idle,
     input logic [$clog2(KMAX+1)-1:0] job_k,
 
     // Column issue
@@ -49,10 +49,9 @@ module hdo_gje_pivot #(
   endfunction
 
   // Row operation of one landed pivot applied to a column
-  function automatic logic [KMAX-1:0] correct(input logic [KMAX-1:0] column, input logic valid,
-                                              input logic [KMAX-1:0] onehot,
-                                              input logic [KMAX-1:0] colc);
-    if (valid && |(column & onehot)) begin
+  function automatic logic [KMAX-1:0] correct(
+      input logic [KMAX-1:0] column, input logic [KMAX-1:0] onehot, input logic [KMAX-1:0] colc);
+    if (|(column & onehot)) begin
       return column ^ (colc & ~onehot);
     end
     return column;
@@ -69,7 +68,7 @@ module hdo_gje_pivot #(
     if (!rst_n) begin
       valid_s1 <= 1'b0;
     end else begin
-      valid_s1 <= issue_valid && !flush && !job_start;
+      valid_s1 <= issue_valid && !flush && !job_idle;
     end
   end
 
@@ -92,7 +91,7 @@ module hdo_gje_pivot #(
     if (!rst_n) begin
       valid_s2 <= 1'b0;
     end else begin
-      valid_s2 <= valid_s1 && !flush && !job_start;
+      valid_s2 <= valid_s1 && !flush && !job_idle;
     end
   end
 
@@ -123,7 +122,7 @@ module hdo_gje_pivot #(
     if (!rst_n) begin
       valid_s3 <= 1'b0;
     end else begin
-      valid_s3 <= valid_s2 && !flush && !job_start;
+      valid_s3 <= valid_s2 && !flush && !job_idle;
     end
   end
 
@@ -145,18 +144,18 @@ module hdo_gje_pivot #(
   logic [ KMAX-1:0] older_fixed;
   logic [ KMAX-1:0] newer_fixed;
 
-  logic             pivot_valid_s6;
-  logic [ KMAX-1:0] pivot_onehot_s6;
+  logic [ KMAX-1:0] late_onehot_s5;
+  logic [ KMAX-1:0] late_onehot_s6;
   logic [ KMAX-1:0] pivot_colc_s6;
 
-  assign older_fixed = correct(column_s3, pivot_valid_s6, pivot_onehot_s6, pivot_colc_s6);
-  assign newer_fixed = correct(older_fixed, pivot_valid_s5, pivot_onehot_s5, pivot_colc_s5);
+  assign older_fixed = correct(column_s3, late_onehot_s6, pivot_colc_s6);
+  assign newer_fixed = correct(older_fixed, late_onehot_s5, pivot_colc_s5);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s4 <= 1'b0;
     end else begin
-      valid_s4 <= valid_s3 && !flush && !job_start;
+      valid_s4 <= valid_s3 && !flush && !job_idle;
     end
   end
 
@@ -171,7 +170,6 @@ module hdo_gje_pivot #(
   // ---------------------------------------------------------------------------
   // Stage 5: pivot loop
   // ---------------------------------------------------------------------------
-  logic [ KMAX-1:0] late_onehot;
   logic             late_bit;
   logic [ KMAX-1:0] column_keep;
   logic [ KMAX-1:0] column_flip;
@@ -191,10 +189,9 @@ module hdo_gje_pivot #(
 
   // The previous pivot lands too late to correct first, so both outcomes of
   // its bit are searched and the bit only drives the final mux.
-  assign late_onehot  = pivot_valid_s5 ? pivot_onehot_s5 : '0;
-  assign late_bit     = |(column_s4 & late_onehot);
+  assign late_bit     = |(column_s4 & late_onehot_s5);
   assign column_keep  = column_s4;
-  assign column_flip  = column_s4 ^ (pivot_colc_s5 & ~pivot_onehot_s5);
+  assign column_flip  = column_s4 ^ (pivot_colc_s5 & ~late_onehot_s5);
   assign free_keep    = column_keep & ~pivot_mask;
   assign free_flip    = column_flip & ~pivot_mask;
   assign first_keep   = find_first(free_keep);
@@ -208,19 +205,25 @@ module hdo_gje_pivot #(
   assign take         = retire && found;
   assign last_needed  = pivot_count == k_minus_one;
 
+  // The late rows are copies of the pivot row for the loop alone, zero when
+  // no pivot landed. They keep the valid bit and the fan-out to the array off
+  // the late-bit path.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retire_last_s5 <= 1'b0;
       pivot_valid_s5 <= 1'b0;
-      pivot_valid_s6 <= 1'b0;
-    end else if (flush || job_start) begin
+      late_onehot_s5 <= '0;
+      late_onehot_s6 <= '0;
+    end else if (flush || job_idle) begin
       retire_last_s5 <= 1'b0;
       pivot_valid_s5 <= 1'b0;
-      pivot_valid_s6 <= 1'b0;
+      late_onehot_s5 <= '0;
+      late_onehot_s6 <= '0;
     end else begin
       retire_last_s5 <= retire && last_s4;
       pivot_valid_s5 <= take;
-      pivot_valid_s6 <= pivot_valid_s5;
+      late_onehot_s5 <= retire ? first : '0;
+      late_onehot_s6 <= late_onehot_s5;
     end
   end
 
@@ -234,29 +237,36 @@ module hdo_gje_pivot #(
 
   always_ff @(posedge clk) begin
     if (pivot_valid_s5) begin
-      pivot_onehot_s6 <= pivot_onehot_s5;
-      pivot_colc_s6   <= pivot_colc_s5;
+      pivot_colc_s6 <= pivot_colc_s5;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Pivot rows and count
   // ---------------------------------------------------------------------------
+  // Cleared in every idle cycle rather than on the job start, so the start
+  // handshake drives only a few flops.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pivot_mask  <= '0;
       pivot_count <= '0;
       complete    <= 1'b0;
       k_minus_one <= '0;
-    end else if (job_start) begin
+    end else if (job_idle) begin
       pivot_mask  <= '0;
       pivot_count <= '0;
       complete    <= job_k == '0;
       k_minus_one <= job_k - 1'b1;
-    end else if (take) begin
-      pivot_mask  <= pivot_mask | first;
-      pivot_count <= pivot_count + 1'b1;
-      complete    <= last_needed;
+    end else begin
+      // A retire without a pivot has an empty first, so the mask takes the
+      // early retire as its enable instead of the late take.
+      if (retire) begin
+        pivot_mask <= pivot_mask | first;
+      end
+      if (take) begin
+        pivot_count <= pivot_count + 1'b1;
+        complete    <= last_needed;
+      end
     end
   end
 

@@ -293,13 +293,17 @@ module hdo_gje_formal
       h_pending_new : assert ((dut.pivot_onehot_s5 & listed_rows) == '0);
       h_pending_room : assert (dut.pivot_total < CNT_W'(K));
     end
-    if (rst_n && reduced) begin
+    // The loop state is reloaded in every idle cycle, so it follows the
+    // pivot list only while a job runs
+    if (rst_n && run) begin
       h_mask : assert (dut.u_pivot.pivot_mask == (listed_rows | pending_row));
       h_count : assert (dut.u_pivot.pivot_count == dut.pivot_total + CNT_W'(dut.pivot_valid_s5));
       h_complete :
       assert (dut.complete == (dut.u_pivot.pivot_count == dut.u_pivot.k_minus_one + 1'b1));
       h_count_bound : assert (dut.u_pivot.pivot_count <= dut.u_pivot.k_minus_one + 1'b1);
       h_k_bound : assert (dut.u_pivot.k_minus_one < CNT_W'(K));
+    end
+    if (rst_n && reduced) begin
       h_retire : assert (retire_q == (dut.pivot_valid_s5 || deferred_q));
       h_retire_kind : assert (!(dut.pivot_valid_s5 && deferred_q));
       if (dut.u_pivot.valid_s4 && !dut.complete) begin
@@ -308,10 +312,7 @@ module hdo_gje_formal
       if (dut.u_pivot.valid_s3 && !dut.complete) begin
         h_stage3 :
         assert (fix(
-            dut.u_pivot.column_s3,
-            dut.u_pivot.pivot_valid_s6,
-            dut.u_pivot.pivot_onehot_s6,
-            dut.u_pivot.pivot_colc_s6
+            dut.u_pivot.column_s3, 1'b1, dut.u_pivot.late_onehot_s6, dut.u_pivot.pivot_colc_s6
         ) == column_of(
             dut.u_pivot.col_s3
         ));

@@ -279,6 +279,7 @@ module tb_gje;
   bit     out_done;
   int     out_latency;
   int     dut_pivot_col       [KMAX];
+  cause_e dut_cause;
   int     jobs_checked;
   int     jobs_reduced;
   int     jobs_shortfall;
@@ -369,6 +370,7 @@ module tb_gje;
     for (int entry = 0; entry < KMAX; entry++) begin
       dut_pivot_col[entry] = int'(gje_reenc_pivot_col[entry]);
     end
+    dut_cause = gje_reenc_token.cause;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -644,7 +646,7 @@ module tb_gje;
           independent = 1'b0;
         end
       end
-      count_dut += int'(independent && gje_reenc_token.cause == CAUSE_NONE);
+      count_dut += int'(independent && dut_cause == CAUSE_NONE);
       count_ref += int'(ref_columns == BCH_K && !ref_shortfall);
 
       // Next subset in lexicographic order
@@ -704,7 +706,7 @@ module tb_gje;
     job_gen[k-1] = job_gen[0] ^ job_gen[1];
     random_perm();
     run_job();
-    if (!ref_shortfall || gje_reenc_token.cause != CAUSE_RANK) begin
+    if (!ref_shortfall || dut_cause != CAUSE_RANK) begin
       fail("rank shortfall not reported");
     end
   endtask
