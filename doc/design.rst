@@ -171,7 +171,7 @@ for 1,024 patterns plus a few cycles between jobs.
 Unit          Latency                               (128,64), full table
 ============  ====================================  ===========================
 hdo_rank      2·ceil(n/4) + 7 cycles                71 cycles
-hdo_gje       Columns processed + 6 cycles          Up to 113 cycles
+hdo_gje       Columns processed + 6 cycles          At most 134 cycles
 hdo_reenc     36 cycles at k = 64                   36 cycles
 hdo_cand      One word a cycle, reads 3 cycles      256 cycles of issue
 hdo_metric    5 cycles                              5 cycles
@@ -180,3 +180,27 @@ hdo_stop      3 cycles after hdo_metric              3 cycles
 
 APB takes a memory port at most once in 16 cycles while the decoder reads it,
 which stretches a search of 1,024 patterns to at most 274 cycles.
+
+hdo_gje issues one column a cycle in rank order through the five stages in the
+following table. A job ends when k pivots are found or n columns have
+retired.
+
+=====  ==============================================================
+Stage  Work
+=====  ==============================================================
+1      Column number from the permutation bank
+2      One-hot column select
+3      Column extract from the working array
+4      Correction for the two older pivots in flight
+5      Search for the first unmasked set bit, pivot row and row mask
+=====  ==============================================================
+
+A pivot found in stage 5 is XORed into the array one cycle later, so a column
+meets up to three pivots that the array did not hold when the column was
+extracted. Stage 4 applies the older two. The newest one lands too late for
+that, so stage 5 searches both values of the column's bit in that pivot's row
+and lets the bit select the result. The loop keeps its own copy of the newest
+pivot row, zero when no pivot was found, so the late bit waits neither for the
+valid bit nor for the fan-out to the array. The token, the column count and
+the loop state are loaded in every idle cycle, and only the flops that start a
+job depend on the token's valid.
