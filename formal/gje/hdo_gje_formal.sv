@@ -283,6 +283,7 @@ module hdo_gje_formal
               || !(dut.issuing || dut.u_pivot.valid_s1 || dut.u_pivot.valid_s2
                    || dut.u_pivot.valid_s3));
       h_last5 : assert (!dut.retire_last_s5 || !(dut.issuing || in_flight));
+      h_late_row : assert (dut.u_pivot.late_onehot_s5 == pending_row);
     end
     if (rst_n && dut.pivot_valid_s5) begin
       h_pending_live : assert (reduced && !dut.idle);

@@ -44,6 +44,7 @@ module hdo_gje_chk #(
     input logic                      pivot_valid_s5,
     input logic [          KMAX-1:0] pivot_onehot_s5,
     input logic [          KMAX-1:0] pivot_colc_s5,
+    input logic [          KMAX-1:0] late_onehot_s5,
     input logic [          KMAX-1:0] pivot_mask
 );
 
@@ -236,6 +237,10 @@ module hdo_gje_chk #(
       pivot_onehot_s5
   ) && (pivot_onehot_s5 & pivot_colc_s5) != '0);
 
+  a_late_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    late_onehot_s5 == (pivot_valid_s5 ? pivot_onehot_s5 : '0));
+
   a_pivot_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) !reduced || pivot_total <= job_k);
 
@@ -297,5 +302,6 @@ bind hdo_gje hdo_gje_chk #(
     .pivot_valid_s5(pivot_valid_s5),
     .pivot_onehot_s5(pivot_onehot_s5),
     .pivot_colc_s5(pivot_colc_s5),
+    .late_onehot_s5(u_pivot.late_onehot_s5),
     .pivot_mask(u_pivot.pivot_mask)
 );
