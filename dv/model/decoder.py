@@ -171,6 +171,10 @@ class Symbols:
     def mag_sum(self):
         return sum(self.mag)
 
+    @property
+    def mag_max(self):
+        return max(self.mag, default=0)
+
 
 def split(soft, n):
     hd = 0
@@ -298,7 +302,7 @@ def bgwg_certifies(word, lam, weight, order, mrb, symbols, d, mag_bits):
 
 
 def gmd_certifies(lam, symbols, d):
-    return MAG_MAX * (symbols.n - d) < symbols.mag_sum - 2 * lam
+    return symbols.mag_max * (symbols.n - d) < symbols.mag_sum - 2 * lam
 
 
 # -----------------------------------------------------------------------------

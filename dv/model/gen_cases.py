@@ -967,6 +967,91 @@ def golay_corners():
     return case
 
 
+def codeword_frame(word, magnitudes):
+    return [-m if (word >> p) & 1 else m for p, m in enumerate(magnitudes)]
+
+
+def repetition128(d):
+    return codes.Code(name="repetition", n=128, k=1, d=d, matrix=np.ones((1, 128), dtype=np.int64))
+
+
+def gmd_scale():
+    case = Case("gmd_scale", "GMD against the largest magnitude of the frame", seed=171)
+    golay = setup(case, 0, "golay24", 0, 128)
+    book = codes.codebook(golay)
+    word = golay.encode(0x5A3)
+
+    case.comment("a codeword at equal magnitudes, certified at pattern 0")
+    for level in (1, 2, 10, 20, 30, 31):
+        case.send(codeword_frame(word, [level] * 24), 0, 128, dec.STOP_GMD)
+    case.comment("one symbol at full scale among magnitudes of 10")
+    soft = codeword_frame(word, [10] * 24)
+    soft[5] = 31 if soft[5] > 0 else -31
+    case.send(soft, 0, 128, dec.STOP_GMD)
+    case.comment("every magnitude zero")
+    case.send([0] * 24, 0, 128, dec.STOP_GMD)
+    case.send([0] * 24, 0, 1, dec.STOP_GMD)
+
+    # Four equal sign errors on an octad tie two codewords and meet the bound
+    # exactly, so only up to three certify
+    octad = next(codes.bits_to_int(row) for row in book if row.sum() == 8)
+    positions = [p for p in range(24) if (octad >> p) & 1]
+    case.comment("one to four sign errors of magnitude 7 on an octad, all magnitudes 7")
+    for errors in range(1, 5):
+        soft = [7] * 24
+        for p in positions[:errors]:
+            soft[p] = -7
+        case.send(soft, 0, 128, dec.STOP_GMD)
+
+    # Random frames whose largest magnitude is below full scale and that the
+    # frame's own scale certifies where 31 would not
+    case.comment("random frames certified only on their own scale")
+    found = 0
+    for ebno in (5, 6, 7, 8):
+        for soft in random_frames(golay, float(ebno), 400, 1710 + ebno):
+            symbols = dec.split(soft, golay.n)
+            if symbols.mag_max >= dec.MAG_MAX:
+                continue
+            job = dec.Job(word=dec.JobWord(0, 128, dec.STOP_GMD, 0), params=case.block.slots[0].params,
+                          mag_bits=5, sat_limit=255, soft=list(soft))
+            result, _ = dec.decode(job, case.block.memories)
+            full_scale = dec.MAG_MAX * (golay.n - golay.d) < symbols.mag_sum - 2 * result.metric
+            if result.stop_fired and not full_scale and found < 12:
+                found += 1
+                case.send(soft, 0, (128, 24, 1)[found % 3], dec.STOP_GMD,
+                          note=f"A = {symbols.mag_max}, certified at {result.certified_index}")
+    case.sync()
+
+    # A repetition code over 128 positions with one positive symbol ranked
+    # first: the base codeword is all zeros against 127 negative symbols, so
+    # M - 2 * lambda is negative, and at d = 1 the sum A * (n - d) + 2 * lambda
+    # needs 14 bits
+    case.load_patterns(128, [0, 1])
+    rng = np.random.default_rng(172)
+    for d in (128, 1):
+        if d == 1:
+            case.sync()
+            case.write(blk.SLOT_CTRL[1], 0)
+            case.write(blk.SLOT_GEOM[1], blk.geom_word(128, 1, d))
+            case.write(blk.SLOT_CTRL[1], 1)
+        else:
+            case.load_slot(1, repetition128(d), 128)
+        case.comment(f"(128,1) repetition code with d = {d}")
+        frames = [[31] + [-31] * 127, [30] + [-30] * 127, [-31] * 128, [31] * 128]
+        for _ in range(4):
+            levels = rng.integers(16, 31, size=128)
+            signs = np.where(rng.random(128) < 0.8, -1, 1)
+            soft = [int(level * sign) for level, sign in zip(levels, signs)]
+            soft[int(rng.integers(0, 128))] = 31
+            frames.append(soft)
+        for soft in frames:
+            for budget in (1, 2):
+                case.send(soft, 1, budget, dec.STOP_GMD)
+    case.sync()
+    case.read(blk.RESULTS)
+    return case
+
+
 def larger_code(name, code_name, count, budget, seed):
     code = codes.get(code_name)
     case = Case(name, f"{code.name} ({code.n},{code.k},{code.d}), budget {budget}, 1 to 5 dB", seed=seed)
@@ -998,6 +1083,7 @@ CASES = {
     "abort_backpressure": abort_backpressure,
     "reset_traffic": reset_traffic,
     "golay_corners": golay_corners,
+    "gmd_scale": gmd_scale,
     "qr48": lambda: larger_code("qr48", "qr48", 40, 256, 151),
     "ebch128": lambda: larger_code("ebch128", "ebch128", 30, 1024, 161),
 }

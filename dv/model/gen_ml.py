@@ -34,10 +34,13 @@ ML_LIMIT = 1.05
 
 SIZED_BUDGET = sizing.BUDGETS
 
-CERT_FRAMES = 2000
+# GMD seldom certifies at 1 to 5 dB, because the quantizer puts the largest
+# magnitude of most frames at or near full scale, so its cases add quiet
+# points that reach the certified count.
+CERT_POINT_FRAMES = 600
 CERT_MIN_CERTIFIED = 100
 CERT_MAG_BITS = (3, 4, 5)
-CERT_EBNO = {dec.STOP_BGWG: (0, 1, 2, 3, 4, 5), dec.STOP_GMD: (1, 3, 5, 7, 9, 10, 11, 12, 13)}
+CERT_EBNO = {dec.STOP_BGWG: (1, 3, 5), dec.STOP_GMD: (1, 3, 5, 7, 9, 11, 13)}
 CERT_SEED = {
     ("golay24", dec.STOP_BGWG): 7100,
     ("golay24", dec.STOP_GMD): 7200,
@@ -101,29 +104,47 @@ def ml_case(part):
     return case
 
 
+def cert_name(code_name, stop):
+    return f"cert_{CERT_SHORT[code_name]}_{CERT_NAMES[stop]}"
+
+
+def cert_budgets(code_name):
+    code = codes.get(code_name)
+    return (min(128, 1 << code.k), SIZED_BUDGET[code_name])
+
+
+def cert_frames(code_name, stop, group):
+    """Eb/No, soft values and budget of every frame of one magnitude width.
+
+    Frames take the points in turn, and the budget changes after each turn.
+    """
+    code = codes.get(code_name)
+    ebnos = CERT_EBNO[stop]
+    budgets = cert_budgets(code_name)
+    seed = CERT_SEED[(code_name, stop)] + 1000 * group
+    _, soft = spread_frames(code, ebnos, CERT_POINT_FRAMES * len(ebnos), seed)
+    return [(ebnos[index % len(ebnos)], frame, budgets[(index // len(ebnos)) % 2])
+            for index, frame in enumerate(soft)]
+
+
 def cert_case(code_name, stop):
     code = codes.get(code_name)
-    table = min(128, 1 << code.k)
-    budgets = (table, SIZED_BUDGET[code_name])
-    name = f"cert_{CERT_SHORT[code_name]}_{CERT_NAMES[stop]}"
+    budgets = cert_budgets(code_name)
     ebnos = CERT_EBNO[stop]
     case = gen_cases.Case(
-        name,
+        cert_name(code_name, stop),
         f"{code.name}, {gen_cases.STOP_LABELS[stop]}, B = 3, 4 and 5, budgets "
-        f"{budgets[0]} and {budgets[1]}, {ebnos[0]} to {ebnos[-1]} dB",
+        f"{budgets[0]} and {budgets[1]}, {CERT_POINT_FRAMES} frames at each of "
+        + ", ".join(str(ebno) for ebno in ebnos) + " dB",
         seed=CERT_SEED[(code_name, stop)],
     )
-    gen_cases.setup(case, 0, code_name, 0, table)
-    seed = CERT_SEED[(code_name, stop)]
+    gen_cases.setup(case, 0, code_name, 0, budgets[0])
     for group, mag_bits in enumerate(CERT_MAG_BITS):
-        _, soft = spread_frames(code, ebnos, CERT_FRAMES, seed + 1000 * group)
         case.sync()
         case.comment(f"magnitude bits {mag_bits}")
         case.set_config(mag_bits, 0xFF)
-
-        # one budget for each sweep over the points
-        for index, frame in enumerate(soft):
-            case.send(frame, 0, budgets[(index // len(ebnos)) % 2], stop)
+        for _, frame, budget in cert_frames(code_name, stop, group):
+            case.send(frame, 0, budget, stop)
     case.sync()
     return case
 
@@ -151,8 +172,8 @@ def regress_case(name):
 def all_cases():
     found = {f"ml_golay_{part}": (lambda part=part: ml_case(part)) for part in range(ML_PARTS)}
     for code_name, stop in CERT_SEED:
-        name = f"cert_{CERT_SHORT[code_name]}_{CERT_NAMES[stop]}"
-        found[name] = lambda code_name=code_name, stop=stop: cert_case(code_name, stop)
+        found[cert_name(code_name, stop)] = (lambda code_name=code_name, stop=stop:
+                                             cert_case(code_name, stop))
     for name in REGRESS:
         found[name] = lambda name=name: regress_case(name)
     return found
@@ -327,15 +348,21 @@ def ml_report(directory=CASE_DIR):
             counts[reading] += float(errors.sum())
         frames += len(sent)
     ml_count = int(counts["first"])
+    ml_expected = counts["expected"]
+    ratio = decoder_errors / ml_count if ml_count else float("inf")
+    ratio_expected = decoder_errors / ml_expected if ml_expected else float("inf")
     return {
         "frames": frames,
         "decoder_errors": decoder_errors,
         "ml_errors": ml_count,
         "ml_strict": int(counts["strict"]),
-        "ml_expected": counts["expected"],
+        "ml_expected": ml_expected,
         "ties": int(counts["tied"]),
-        "ratio": decoder_errors / ml_count if ml_count else float("inf"),
-        "pass": ml_count > 0 and decoder_errors <= ML_LIMIT * ml_count,
+        "ratio": ratio,
+        "ratio_expected": ratio_expected,
+        "pass_first": ratio <= ML_LIMIT,
+        "pass_expected": ratio_expected <= ML_LIMIT,
+        "pass": ratio <= ML_LIMIT and ratio_expected <= ML_LIMIT,
     }
 
 
@@ -343,30 +370,56 @@ def ml_report(directory=CASE_DIR):
 # Certification and outcome reports
 # -----------------------------------------------------------------------------
 def cert_report(folder):
-    """Certified frames against exhaustive ML, per magnitude width."""
+    """Certified frames against exhaustive ML, per magnitude width and Eb/No.
+
+    The frames are regenerated from the seeds, which gives each one its Eb/No
+    point, and the soft values in stim.txt must be the ones the seeds give.
+    """
+    folder = Path(folder)
+    code_name, stop = next(key for key in CERT_SEED if cert_name(*key) == folder.name)
+    code = codes.get(code_name)
+    book = codes.codebook(code)
     jobs = read_jobs(folder)
     expected = read_expect(folder)
+    if len(jobs) != len(expected):
+        raise ValueError(f"{folder.name}: {len(jobs)} frames and {len(expected)} results")
+
     counts = collections.defaultdict(collections.Counter)
-    books = {}
-    for job, result in zip(jobs, expected):
-        if not result.decoded:
-            continue
-        key = (job.n, job.k)
-        if key not in books:
-            code = next(c for c in map(codes.get, ("bch15", "golay24")) if (c.n, c.k) == key)
-            books[key] = (code, codes.codebook(code))
-        code, book = books[key]
-        best, _, unique = dec.ml_decode(book, [job.soft])
-        ml_word = codes.bits_to_int(book[best[0]])
-        tally = counts[job.mag_bits]
-        tally["frames"] += 1
-        if result.stop_fired:
-            tally["certified"] += 1
-            if not unique[0] or result.codeword != ml_word:
-                tally["certified not ML"] += 1
-        elif result.codeword != ml_word:
-            tally["exhausted not ML"] += 1
+    for group, mag_bits in enumerate(CERT_MAG_BITS):
+        frames = cert_frames(code_name, stop, group)
+        pairs = [(job, result) for job, result in zip(jobs, expected) if job.mag_bits == mag_bits]
+        if len(pairs) != len(frames):
+            raise ValueError(f"{folder.name}: {len(pairs)} frames at B = {mag_bits}, "
+                             f"{len(frames)} expected")
+        soft = np.array([frame for _, frame, _ in frames], dtype=np.int64)
+        decoded = [dec.ml_decode(book, soft[first : first + 500])
+                   for first in range(0, len(soft), 500)]
+        best = np.concatenate([part[0] for part in decoded])
+        unique = np.concatenate([part[2] for part in decoded])
+        for index, ((ebno, frame, budget), (job, result)) in enumerate(zip(frames, pairs)):
+            if job.soft != [int(value) for value in frame] or job.budget != budget or job.stop != stop:
+                raise ValueError(f"{folder.name}: frame {index} at B = {mag_bits} differs "
+                                 "from its seed")
+            if not result.decoded:
+                raise ValueError(f"{folder.name}: frame {index} at B = {mag_bits} did not decode")
+            ml_word = codes.bits_to_int(book[best[index]])
+            tally = counts[(mag_bits, ebno)]
+            tally["frames"] += 1
+            if result.stop_fired:
+                tally["certified"] += 1
+                if not unique[index] or result.codeword != ml_word:
+                    tally["certified not ML"] += 1
+            elif result.codeword != ml_word:
+                tally["exhausted not ML"] += 1
     return counts
+
+
+def cert_totals(counts):
+    """Counts of cert_report summed over the Eb/No points of each width."""
+    totals = collections.defaultdict(collections.Counter)
+    for (mag_bits, _), tally in counts.items():
+        totals[mag_bits].update(tally)
+    return totals
 
 
 def outcome_report(directory=CASE_DIR):
@@ -383,38 +436,53 @@ def outcome_report(directory=CASE_DIR):
 # -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
+def verdict(passed):
+    return "PASS" if passed else "FAIL"
+
+
 def print_reports(directory):
     report = ml_report(directory)
     print(f"near-ML run: {report['frames']} extended Golay frames at {ML_EBNO_DB:g} dB, "
           f"budget {ML_BUDGET}, stop off")
     print(f"  decoder frame errors                       {report['decoder_errors']:8d}")
-    print(f"  exhaustive ML frame errors, first minimum  {report['ml_errors']:8d}")
-    print(f"  exhaustive ML, ties in favour of ML        {report['ml_strict']:8d}")
+    print(f"  exhaustive ML, first minimum               {report['ml_errors']:8d}")
     print(f"  exhaustive ML, ties broken at random       {report['ml_expected']:8.1f}")
+    print(f"  exhaustive ML, every tie won by sent word  {report['ml_strict']:8d}")
     print(f"  frames with a tied minimum                 {report['ties']:8d}")
-    print(f"  ratio to the first-minimum count {report['ratio']:.4f}, limit {ML_LIMIT}: "
-          f"{'PASS' if report['pass'] else 'FAIL'}")
+    print(f"  ratio to the first-minimum count     {report['ratio']:.4f}, limit {ML_LIMIT}: "
+          f"{verdict(report['pass_first'])}")
+    print(f"  ratio to the random tie-break count  {report['ratio_expected']:.4f}, limit {ML_LIMIT}: "
+          f"{verdict(report['pass_expected'])}")
     failed = not report["pass"]
 
     print("certification against exhaustive ML")
-    print(f"  {'case':<18} {'B':>2} {'frames':>7} {'certified':>10} {'cert not ML':>12} "
-          f"{'exhausted not ML':>17}")
+    print(f"  {'case':<16} {'B':>2} {'Eb/No':>6} {'frames':>7} {'certified':>10} "
+          f"{'cert not ML':>12} {'exhausted not ML':>17}")
     for folder in case_folders("cert_", directory):
-        for mag_bits, tally in sorted(cert_report(folder).items()):
-            print(f"  {folder.name:<18} {mag_bits:>2} {tally['frames']:>7} "
+        counts = cert_report(folder)
+        rows = sorted(counts.items())
+        for mag_bits, tally in sorted(cert_totals(counts).items()):
+            rows.append(((mag_bits, "all"), tally))
+        for (mag_bits, ebno), tally in rows:
+            print(f"  {folder.name:<16} {mag_bits:>2} {ebno:>6} {tally['frames']:>7} "
                   f"{tally['certified']:>10} {tally['certified not ML']:>12} "
                   f"{tally['exhausted not ML']:>17}")
-            failed |= tally["certified not ML"] > 0 or tally["certified"] < CERT_MIN_CERTIFIED
+        for mag_bits, tally in sorted(cert_totals(counts).items()):
+            if tally["certified"] < CERT_MIN_CERTIFIED:
+                print(f"  {folder.name} B = {mag_bits}: {tally['certified']} certified, "
+                      f"fewer than {CERT_MIN_CERTIFIED}")
+                failed = True
+            failed |= tally["certified not ML"] > 0
 
     print("outcomes of the expected results")
-    print(f"  {'case':<20} " + " ".join(f"{name:>10}" for name in OUTCOME_NAMES))
+    print(f"  {'case':<28} " + " ".join(f"{name:>10}" for name in OUTCOME_NAMES))
     totals = collections.Counter()
     for name, tally in outcome_report(directory).items():
         totals.update(tally)
-        print(f"  {name:<20} " + " ".join(f"{tally[outcome]:>10}" for outcome in OUTCOME_NAMES))
-    print(f"  {'all':<20} " + " ".join(f"{totals[outcome]:>10}" for outcome in OUTCOME_NAMES))
+        print(f"  {name:<28} " + " ".join(f"{tally[outcome]:>10}" for outcome in OUTCOME_NAMES))
+    print(f"  {'all':<28} " + " ".join(f"{totals[outcome]:>10}" for outcome in OUTCOME_NAMES))
     failed |= any(totals[outcome] == 0 for outcome in OUTCOME_NAMES)
-    print("near-ML and certification: " + ("FAIL" if failed else "PASS"))
+    print("near-ML and certification: " + verdict(not failed))
     return 1 if failed else 0
 
 

@@ -6,7 +6,7 @@ import numpy as np
 import pytest
 
 from model import block as blk
-from model import channel, codes, patterns
+from model import channel, codes, gen_cases, patterns
 from model import decoder as dec
 
 
@@ -91,8 +91,8 @@ def test_certified_equals_ml(name, stop, mag_bits):
     budget = min(128, len(table))
     memories = make_memories(code, table[:budget])
     book = codes.codebook(code)
-    # GMD rarely fires below 7 dB at this quantizer scale, so its frames
-    # reach up to 11 dB
+    # The quantizer puts the largest magnitude of most frames near full
+    # scale, so GMD rarely fires below 7 dB and its frames reach 11 dB
     ebnos = (1, 2, 3, 4, 5) if stop == dec.STOP_BGWG else (1, 3, 5, 7, 8, 9, 10, 11)
     soft = frames(code, 400, seed=100 + mag_bits, ebnos=ebnos)
     best, _, unique = dec.ml_decode(book, soft)
@@ -105,6 +105,91 @@ def test_certified_equals_ml(name, stop, mag_bits):
             assert unique[index]
             assert result.codeword == codes.bits_to_int(book[best[index]])
     assert certified >= 30
+
+
+# -----------------------------------------------------------------------------
+# GMD rule
+# -----------------------------------------------------------------------------
+def test_gmd_scale_is_largest_magnitude_of_frame():
+    # 10 * 16 < 240, where a full scale of 31 would give 496
+    code = codes.golay24()
+    word = code.encode(0x5A3)
+    soft = gen_cases.codeword_frame(word, [10] * 24)
+    symbols = dec.split(soft, 24)
+    assert symbols.mag_max == 10 and symbols.mag_sum == 240
+    assert dec.gmd_certifies(0, symbols, code.d)
+
+    memories = make_memories(code, patterns.read_table("golay24")[:16])
+    result, _ = run(code, memories, soft, 16, dec.STOP_GMD)
+    assert result.stop_fired and result.patterns == 1 and result.codeword == word
+
+    soft[5] = 31 if soft[5] > 0 else -31
+    assert dec.split(soft, 24).mag_max == 31
+    assert not dec.gmd_certifies(0, dec.split(soft, 24), code.d)
+
+
+def test_gmd_is_strict():
+    # Four sign errors of equal magnitude on an octad tie two codewords, and
+    # A * (n - d) then equals M - 2 * lambda exactly
+    code = codes.golay24()
+    book = codes.codebook(code)
+    octad = next(codes.bits_to_int(row) for row in book if row.sum() == 8)
+    positions = [p for p in range(24) if (octad >> p) & 1]
+    soft = [7] * 24
+    for p in positions[:4]:
+        soft[p] = -7
+    symbols = dec.split(soft, 24)
+    assert symbols.mag_max * (24 - code.d) == symbols.mag_sum - 2 * 28
+    assert not dec.gmd_certifies(28, symbols, code.d)
+    assert dec.gmd_certifies(27, symbols, code.d)
+
+    memories = make_memories(code, patterns.read_table("golay24")[:128])
+    result, _ = run(code, memories, soft, 128, dec.STOP_GMD)
+    assert not result.stop_fired and result.metric == 28
+
+    soft[positions[3]] = 7
+    result, _ = run(code, memories, soft, 128, dec.STOP_GMD)
+    assert result.stop_fired and result.codeword == 0 and result.metric == 21
+
+
+@pytest.mark.parametrize("name", ["hamming74", "golay24"])
+def test_gmd_never_certifies_at_zero_magnitude(name):
+    code = codes.get(name)
+    symbols = dec.split([0] * code.n, code.n)
+    assert symbols.mag_max == 0
+    for d in range(1, code.n - code.k + 2):
+        assert not dec.gmd_certifies(0, symbols, d)
+    memories = make_memories(code, patterns.read_table(name)[:16])
+    budget = min(16, len(patterns.read_table(name)))
+    result, _ = run(code, memories, [0] * code.n, budget, dec.STOP_GMD)
+    assert not result.stop_fired and result.patterns == budget and result.metric == 0
+
+
+@pytest.mark.parametrize("d", [1, 128])
+def test_gmd_bound_past_13_bits(d):
+    # One positive symbol ranks first among equal magnitudes, so the base
+    # codeword is all zeros against 127 negative symbols. M - 2 * lambda is
+    # then negative, and at d = 1 the sum A * (n - d) + 2 * lambda needs 14
+    # bits, so a compare kept to 13 bits in either form would certify it.
+    code = gen_cases.repetition128(d)
+    soft = [31] + [-31] * 127
+    symbols = dec.split(soft, 128)
+    base_metric = 127 * 31
+    scaled = 31 * (128 - d)
+    assert symbols.mag_max == 31 and symbols.mag_sum == 3968
+    assert symbols.mag_sum - 2 * base_metric < 0
+    assert scaled < (symbols.mag_sum - 2 * base_metric) % (1 << 13)
+    if d == 1:
+        assert (scaled + 2 * base_metric) % (1 << 13) < symbols.mag_sum
+    assert not dec.gmd_certifies(base_metric, symbols, d)
+
+    memories = make_memories(code, [0, 1])
+    result, _ = run(code, memories, soft, 2, dec.STOP_GMD)
+    assert result.trace[0][0] == base_metric and result.trace[0][1]
+    assert result.codeword == (1 << 128) - 1 and result.metric == 31
+    # Only the all-ones word at the true distance clears the bound
+    assert result.stop_fired == (d == 128)
+    assert result.patterns == 2
 
 
 def test_stop_off_never_certifies():

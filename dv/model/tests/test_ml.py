@@ -47,10 +47,14 @@ def test_every_outcome_is_expected_somewhere():
 @pytest.mark.parametrize("folder", CERT_FOLDERS, ids=[folder.name for folder in CERT_FOLDERS])
 def test_certified_frames_equal_ml(folder):
     counts = gen_ml.cert_report(folder)
-    assert sorted(counts) == list(gen_ml.CERT_MAG_BITS)
-    for mag_bits, tally in counts.items():
+    totals = gen_ml.cert_totals(counts)
+    assert sorted(totals) == list(gen_ml.CERT_MAG_BITS)
+    for mag_bits, tally in totals.items():
         assert tally["certified"] >= gen_ml.CERT_MIN_CERTIFIED, f"B = {mag_bits}"
         assert tally["certified not ML"] == 0, f"B = {mag_bits}"
+    for ebno in (1, 3, 5):
+        for mag_bits in gen_ml.CERT_MAG_BITS:
+            assert counts[(mag_bits, ebno)]["frames"] == gen_ml.CERT_POINT_FRAMES
 
 
 def test_certification_cases_exist():
@@ -63,6 +67,7 @@ def test_near_ml_frame_errors():
     assert report["frames"] == gen_ml.ML_FRAMES
     assert report["ml_errors"] > 0
     assert report["decoder_errors"] <= gen_ml.ML_LIMIT * report["ml_errors"], report
+    assert report["decoder_errors"] <= gen_ml.ML_LIMIT * report["ml_expected"], report
 
 
 def test_ml_tie_readings():
