@@ -272,8 +272,9 @@ implementação em hardware", UTFPR 2011, sections 3.4.1 and 3.4.2). The
 computed μ matches the thesis's tables 3.11 to 3.13 to within 0.001. About
 60 % of frames then hold at least one saturated symbol at every Eb/No.
 
-Note that GMD compares against a full scale of 31, so at this step it rarely
-certifies below 7 dB. The GMD cases therefore end with frames at 9 to 13 dB.
+GMD compares against the largest magnitude of the frame, and this step puts
+that magnitude at or near 31 in most frames, so GMD rarely certifies below
+7 dB. The GMD cases therefore also hold frames at 7 to 13 dB.
 Every random draw comes from a NumPy generator with a fixed seed.
 
 2.4 Pattern tables
@@ -309,8 +310,14 @@ the runner-up case of 30, 45, 40 and 80 (best 30, runner-up 40), and that
 every output message re-encodes to its codeword. On the Golay and (15,7,5)
 codes, 400 frames for each stop rule and each of B = 3, 4 and 5 are decoded,
 and every certified frame must equal exhaustive ML, with at least 30 certified
-frames in each run. Further tests cover the ECC event rules, rank shortfall
-and the frame checks. ``test_regs_header.py`` reads the register table of
+frames in each run. The GMD rule is also tested alone. A Golay codeword at
+magnitudes of 10 is certified at pattern 0 and is no longer certified once one
+symbol is raised to 31. Four sign errors of equal magnitude on an octad meet
+the bound exactly and are not certified, while three are. A frame of zero
+magnitudes is never certified. A (128,1) repetition frame whose base candidate
+makes M − 2λ negative, and at d = 1 makes A·(n − d) + 2λ need 14 bits, is not
+certified. Further tests cover the ECC event rules, rank shortfall and the
+frame checks. ``test_regs_header.py`` reads the register table of
 doc/interface.rst and checks that ``sw/hdo_regs.h`` and ``block.py`` agree with
 it on every offset, reset value, field mask and shift, and interrupt bit.
 
@@ -320,10 +327,11 @@ it on every offset, reset value, field mask and shift, and interrupt bit.
 3.1 Generation
 --------------
 
-``make cases`` runs ``dv/model/gen_cases.py``, and
-``python3 -m dv.model.gen_faults`` writes the cases of memory faults, abort,
-reset, live reload, errors and interrupts. Both write their case folders from
-fixed seeds. Each case starts from reset, loads the code slots and the
+``make cases`` runs the four generators of ``dv/model``. ``gen_cases.py``
+writes the cases of this section, ``gen_faults.py`` those of memory faults,
+abort, reset, live reload, errors and interrupts, ``gen_ml.py`` those of
+section 4 and ``gen_accept.py`` those of section 5. Each writes its case
+folders from fixed seeds. Each case starts from reset, loads the code slots and the
 pattern entries it uses through the indirect memory registers and then enables
 the slots. Lanes past n, bits [7:6] of every lane and ``tuser[21:1]`` of
 beats after the first carry random values, which the decoder must ignore.
@@ -377,6 +385,12 @@ reset_traffic       28       Resets 3 to 700 cycles after four frames, a first
                              access after each reset, and decoding after it
 golay_corners       39       Equal and zero magnitudes, two octads ranked
                              first, and a budget of one pattern
+gmd_scale           57       GMD on Golay at equal magnitudes of 1 to 31, at
+                             zero magnitudes and at the exact bound, 12
+                             random frames certified only on their own
+                             largest magnitude, then a (128,1) repetition code
+                             in slot 1 at d = 128 and d = 1 with frames whose
+                             base candidate makes M − 2λ negative
 qr48                40       (48,24,12), budget 256, all stop rules
 ebch128             30       (128,64,22), budget 1,024, all stop rules
 ==================  =======  ==================================================
@@ -405,7 +419,7 @@ fault_two_causes     19       Double generator flip with TLAST on beats 0, 1,
                               2 and 14, back to back and with 40 idle cycles
                               between beats, on Golay and (128,64), and with a
                               start of frame on beat 1
-abort_stages         38       Exact aborts of a partly received frame, of a
+abort_stages         40       Exact aborts of a partly received frame, of a
                               job 2, 90 and 200 cycles after its last beat,
                               of two jobs in flight, with a committed result
                               held or half sent by a stalled sink, with the
@@ -495,16 +509,19 @@ open. The cases check only what follows from them.
 seeds, and ``make test`` runs them with the others. ``make accept-ml`` runs
 only the ml and cert cases, requires every one of them to pass whatever the
 known-failures list says, and then prints the counts of sections 4.2 to 4.4.
-The cases are listed in the following table.
+With JOBS=3 on a shared machine it took 2.9 minutes. The cases are listed in
+the following table.
 
 ===============  =======  ======================================================
 Case             Results  Content
 ===============  =======  ======================================================
 ml_golay_0 to 3  5,000    Golay at 3 dB, budget 128, stop off, each
-cert_golay_bgwg  6,000    Golay, BGWG, B = 3, 4 and 5, 0 to 5 dB
-cert_golay_gmd   6,000    Golay, GMD, B = 3, 4 and 5, 1 to 13 dB
-cert_bch15_bgwg  6,000    (15,7,5), BGWG, B = 3, 4 and 5, 0 to 5 dB
-cert_bch15_gmd   6,000    (15,7,5), GMD, B = 3, 4 and 5, 1 to 13 dB
+cert_golay_bgwg  5,400    Golay, BGWG, B = 3, 4 and 5, 1, 3 and 5 dB
+cert_golay_gmd   12,600   Golay, GMD, B = 3, 4 and 5, 1, 3, 5, 7, 9, 11 and
+                          13 dB
+cert_bch15_bgwg  5,400    (15,7,5), BGWG, B = 3, 4 and 5, 1, 3 and 5 dB
+cert_bch15_gmd   12,600   (15,7,5), GMD, B = 3, 4 and 5, 1, 3, 5, 7, 9, 11
+                          and 13 dB
 regress_bch15    300      (15,7,5), sized budget of 8, all stop rules
 regress_qr48     200      (48,24,12), sized budget of 208, all stop rules
 ===============  =======  ======================================================
@@ -528,7 +545,11 @@ section 5.6).
 
 Exhaustive ML must return one word when several codewords share the minimum
 metric, which the integer magnitudes cause on about one frame in 600. The
-acceptance count takes the first minimum in message order. The counts are
+decoder is compared with two ML counts. The first takes the first minimum in
+message order. The second is the expected count when ties are broken at
+random, so a frame whose t tied codewords include the sent one counts
+(t − 1)/t errors and a frame whose tied set excludes it counts 1. The run
+fails unless the decoder stays within 1.05 times both counts. The counts are
 given in the following table, as measured by ``make accept-ml``.
 
 =============================================  ======
@@ -536,49 +557,67 @@ Count                                          Frames
 =============================================  ======
 Decoder frame errors                           250
 Exhaustive ML, first minimum                   247
-Exhaustive ML, ties broken at random (mean)    247.2
+Exhaustive ML, ties broken at random           247.2
 Exhaustive ML, every tie won by the sent word  234
 Frames with a tied minimum                     33
 =============================================  ======
 
-The decoder makes 1.012 times the frame errors of exhaustive ML, against a
-limit of 1.05. Note that the last ML count never charges ML for a tie that
-includes the sent word, which no decoder can match because it does not know
-that word. Against that count the ratio is 1.068 and the limit is not met.
+The ratios of decoder errors to ML errors are given in the following table.
+
+=====================================  =====  =====
+ML count                               Ratio  Limit
+=====================================  =====  =====
+First minimum                          1.012  1.05
+Ties broken at random                  1.012  1.05
+=====================================  =====  =====
+
+To four places the ratios are 1.0121 and 1.0115. Note that the last ML count
+of the first table never charges ML for a tie that includes the sent word,
+which no decoder can match because it does not know that word. Against that
+count the ratio is 1.068 and the limit is not met.
 
 4.3 Certification
 -----------------
 
 A certified result is the unique minimum of the metric over the whole code, so
-it must equal exhaustive ML on every frame. The four cert cases run 2,000
-frames for each of B = 3, 4 and 5 through the design, 24,000 frames in all,
-with CONFIG written after a synchronization. Budgets alternate between the
-first 128 table entries and the sized budget of section 4.5. GMD frames reach
-13 dB, because at the quantizer scale of section 2.3 GMD seldom certifies
-below 7 dB.
+it must equal exhaustive ML on every frame. The four cert cases run 600
+frames at each Eb/No point for each of B = 3, 4 and 5 through the design,
+36,000 frames in all, with CONFIG written after a synchronization. Budgets
+alternate between the first 128 table entries and the sized budget of
+section 4.5. The BGWG cases hold 1, 3 and 5 dB. The GMD cases hold the same
+points and add 7, 9, 11 and 13 dB, because GMD certifies at most 23 of the
+600 frames of a point up to 5 dB (section 2.3), so fewer than 100 in each
+value of B.
 
 The results are given in the following table, as measured by
-``make accept-ml``. A certified frame that is not the unique ML codeword fails
-the run, as does a value of B with fewer than 100 certified frames. Exhausted
-frames that differ from ML show that the search alone does not reach ML on
-these frames, so the check is not vacuous.
+``make accept-ml``, which also prints every point. The columns 1, 3 and 5 dB
+give the frames certified at that point, out of 600, and the other columns
+count every point of the case. A certified frame that is not the unique ML
+codeword fails the run, as does a value of B with fewer than 100 certified
+frames. Exhausted frames that differ from ML show that the search alone does
+not reach ML on these frames, so the check is not vacuous.
 
-===============  =  ======  =========  ================  ================
-Case             B  Frames  Certified  Certified not ML  Exhausted not ML
-===============  =  ======  =========  ================  ================
-cert_bch15_bgwg  3  2,000   1,276      0                 8
-cert_bch15_bgwg  4  2,000   1,370      0                 13
-cert_bch15_bgwg  5  2,000   1,407      0                 7
-cert_bch15_gmd   3  2,000   669        0                 3
-cert_bch15_gmd   4  2,000   661        0                 2
-cert_bch15_gmd   5  2,000   666        0                 3
-cert_golay_bgwg  3  2,000   1,280      0                 11
-cert_golay_bgwg  4  2,000   1,394      0                 13
-cert_golay_bgwg  5  2,000   1,409      0                 12
-cert_golay_gmd   3  2,000   542        0                 1
-cert_golay_gmd   4  2,000   502        0                 0
-cert_golay_gmd   5  2,000   553        0                 3
-===============  =  ======  =========  ================  ================
+===============  =  ====  ====  ====  ======  =========  =========  =========
+Case             B  1 dB  3 dB  5 dB  Frames  Certified  Certified  Exhausted
+                                                         not ML     not ML
+===============  =  ====  ====  ====  ======  =========  =========  =========
+cert_bch15_bgwg  3  261   450   560   1,800   1,271      0          3
+cert_bch15_bgwg  4  293   469   569   1,800   1,331      0          8
+cert_bch15_bgwg  5  300   490   580   1,800   1,370      0          8
+cert_bch15_gmd   3  0     6     15    4,200   1,336      0          11
+cert_bch15_gmd   4  0     1     21    4,200   1,332      0          10
+cert_bch15_gmd   5  2     6     23    4,200   1,360      0          7
+cert_golay_bgwg  3  237   435   582   1,800   1,254      0          14
+cert_golay_bgwg  4  267   498   583   1,800   1,348      0          6
+cert_golay_bgwg  5  290   504   578   1,800   1,372      0          5
+cert_golay_gmd   3  0     0     1     4,200   1,068      0          3
+cert_golay_gmd   4  0     0     1     4,200   1,067      0          3
+cert_golay_gmd   5  0     0     2     4,200   1,080      0          6
+===============  =  ====  ====  ====  ======  =========  =========  =========
+
+At 7, 9, 11 and 13 dB GMD certifies 8 to 20, 100 to 112, 362 to 378 and 584
+or 585 Golay frames, and 64 to 77, 203 to 226, 444 to 452 and 582 to 591
+(15,7,5) frames, over the three values of B.
 
 4.4 Re-encoding and outcomes
 ----------------------------
@@ -597,9 +636,9 @@ count of every outcome in every case is printed by ``make accept-ml``.
 =========  ====================================================================
 Outcome    Cases
 =========  ====================================================================
-Certified  The four cert cases (11,729 results) and most cases of section 3.2
+Certified  The four cert cases (15,189 results) and most cases of section 3.2
            that use a stop rule
-Exhausted  The four ml cases (20,000 results), the cert cases (12,271) and
+Exhausted  The four ml cases (20,000 results), the cert cases (20,811) and
            every other case that decodes
 Saturated  saturation (23 results) and accept_ebch128_mixed_2 (134), the
            cases with SAT_LIMIT below the saturated count of some frames
