@@ -223,6 +223,28 @@ package tb_top_pkg;
       return 1;
     endfunction
 
+    // Open a case file, or record why it cannot be opened
+    local function int open_file(input string file);
+      int fd;
+      fd = $fopen({folder, "/", file}, "r");
+      if (fd == 0) error = {"cannot open ", folder, "/", file};
+      return fd;
+    endfunction
+
+    // Next line with content, cleaned and split; 0 at the end of the file
+    local function bit next_line(input int fd, inout int line, output string text,
+                                 output string field[$]);
+      forever begin
+        text = "";
+        if ($fgets(text, fd) == 0) return 0;
+        line++;
+        text = clean(text);
+        if (text == "") continue;
+        split(text, field);
+        return 1;
+      end
+    endfunction
+
     local function bit set_error(input string file, input int line, input string text);
       if (error == "") error = $sformatf("%s line %0d: cannot parse '%s'", file, line, text);
       return 0;
@@ -241,20 +263,12 @@ package tb_top_pkg;
       int              fields;
       bit              got;
 
-      fd = $fopen({folder, "/stim.txt"}, "r");
-      if (fd == 0) begin
-        error = {"cannot open ", folder, "/stim.txt"};
-        return 0;
-      end
+      fd = open_file("stim.txt");
+      if (fd == 0) return 0;
       line    = 0;
       pending = 0;
       forever begin
-        text = "";
-        if ($fgets(text, fd) == 0) break;
-        line++;
-        text = clean(text);
-        if (text == "") continue;
-        split(text, field);
+        if (!next_line(fd, line, text, field)) break;
         fields  = field.size();
         keyword = field[0];
         got     = parse_fields(field, value);
@@ -459,19 +473,11 @@ package tb_top_pkg;
       int             fields;
       bit             got;
 
-      fd = $fopen({folder, "/expect.txt"}, "r");
-      if (fd == 0) begin
-        error = {"cannot open ", folder, "/expect.txt"};
-        return 0;
-      end
+      fd = open_file("expect.txt");
+      if (fd == 0) return 0;
       line = 0;
       forever begin
-        text = "";
-        if ($fgets(text, fd) == 0) break;
-        line++;
-        text = clean(text);
-        if (text == "") continue;
-        split(text, field);
+        if (!next_line(fd, line, text, field)) break;
         fields           = field.size();
         keyword          = field[0];
         got              = parse_fields(field, value);
@@ -523,13 +529,10 @@ package tb_top_pkg;
       if (fd == 0) return 1;
       line = 0;
       forever begin
-        text = "";
-        if ($fgets(text, fd) == 0) break;
-        line++;
-        split(clean(text), field);
+        if (!next_line(fd, line, text, field)) break;
         foreach (field[i]) begin
           if (field[i].len() < 2 || field[i][0] != "+") begin
-            void'(set_error("plusargs.txt", line, clean(text)));
+            void'(set_error("plusargs.txt", line, text));
             break;
           end
           if (!known_option(field[i])) begin
