@@ -90,6 +90,12 @@ module hdo_ctrl_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h070;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h074;
 
+  // Job and beat counters, in address order
+  localparam int COUNT_ADMITTED = 0;
+  localparam int COUNT_RESULTS = 1;
+  localparam int COUNT_ERRORS = 2;
+  localparam int COUNT_DISCARDED = 3;
+
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4844_4F01;
   localparam logic [MAG_BITS_W-1:0] MAG_BITS_RESET = 3'd5;
   localparam logic [MAG_BITS_W-1:0] MAG_BITS_MIN = 3'd3;
@@ -97,6 +103,7 @@ module hdo_ctrl_regs
   localparam logic [SAT_W-1:0] SAT_LIMIT_RESET = 8'hFF;
   localparam int ECC_COUNT_W = 16;
   localparam int JOB_COUNT_W = 32;
+  localparam int JOB_COUNTERS = 4;
   localparam int EVENTS = LANES + 1;
   localparam int EVENT_COUNT_W = $clog2(EVENTS + 1);
   localparam int PATTERN_WORDS = PATTERNS / LANES;
@@ -122,39 +129,36 @@ module hdo_ctrl_regs
   // ---------------------------------------------------------------------------
   // Register state
   // ---------------------------------------------------------------------------
-  logic       [    MAG_BITS_W-1:0]                 mag_bits;
-  logic       [         SAT_W-1:0]                 sat_limit;
-  slot_cfg_t  [               1:0]                 slot_cfg;
-  mem_sel_e                                        mem_select;
-  logic       [    ECC_ADDR_W-1:0]                 mem_address;
-  logic       [MEM_DATA_WORDS-1:0][APB_DATA_W-1:0] mem_data;
-  logic                                            mem_status_corrected;
-  logic                                            mem_status_uncorrectable;
-  ecc_event_t                                      ecc_log;
-  logic       [   ECC_COUNT_W-1:0]                 ecc_corrected_count;
-  logic       [   ECC_COUNT_W-1:0]                 ecc_uncorrectable_count;
-  logic       [   JOB_COUNT_W-1:0]                 jobs_admitted_count;
-  logic       [   JOB_COUNT_W-1:0]                 results_count;
-  logic       [   JOB_COUNT_W-1:0]                 errors_count;
-  logic       [   JOB_COUNT_W-1:0]                 discarded_count;
-  logic       [               4:0]                 irq_status;
-  logic       [               4:0]                 irq_enable;
+  logic       [    MAG_BITS_W-1:0]                  mag_bits;
+  logic       [         SAT_W-1:0]                  sat_limit;
+  slot_cfg_t  [               1:0]                  slot_cfg;
+  mem_sel_e                                         mem_select;
+  logic       [    ECC_ADDR_W-1:0]                  mem_address;
+  logic       [MEM_DATA_WORDS-1:0][ APB_DATA_W-1:0] mem_data;
+  logic                                             mem_status_corrected;
+  logic                                             mem_status_uncorrectable;
+  ecc_event_t                                       ecc_log;
+  logic       [   ECC_COUNT_W-1:0]                  ecc_corrected_count;
+  logic       [   ECC_COUNT_W-1:0]                  ecc_uncorrectable_count;
+  logic       [  JOB_COUNTERS-1:0][JOB_COUNT_W-1:0] job_count;
+  logic       [               4:0]                  irq_status;
+  logic       [               4:0]                  irq_enable;
 
   // ---------------------------------------------------------------------------
   // Transfer control
   // ---------------------------------------------------------------------------
-  logic                                            busy;
-  logic                                            write_ok;
-  mem_phase_e                                      mem_phase;
-  logic       [    APB_ADDR_W-1:0]                 word_addr;
-  logic       [    APB_DATA_W-1:0]                 strobe_mask;
+  logic                                             busy;
+  logic                                             write_ok;
+  mem_phase_e                                       mem_phase;
+  logic       [    APB_ADDR_W-1:0]                  word_addr;
+  logic       [    APB_DATA_W-1:0]                  strobe_mask;
   // Only the command, abort and clear bits are taken from it
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [    APB_DATA_W-1:0]                 masked_wdata;
+  logic       [    APB_DATA_W-1:0]                  masked_wdata;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                            transfer_begin;
-  logic                                            transfer_end;
-  logic                                            mem_cmd_begin;
+  logic                                             transfer_begin;
+  logic                                             transfer_end;
+  logic                                             mem_cmd_begin;
 
   assign word_addr = {paddr[APB_ADDR_W-1:2], 2'b00};
   for (genvar byte_index = 0; byte_index < APB_STRB_W; byte_index++) begin : g_strobe
@@ -219,10 +223,10 @@ module hdo_ctrl_regs
       };
       ADDR_ECC_CORRECTED: read_value = {16'd0, ecc_corrected_count};
       ADDR_ECC_UNCORRECTABLE: read_value = {16'd0, ecc_uncorrectable_count};
-      ADDR_JOBS_ADMITTED: read_value = jobs_admitted_count;
-      ADDR_RESULTS: read_value = results_count;
-      ADDR_ERRORS: read_value = errors_count;
-      ADDR_BEATS_DISCARDED: read_value = discarded_count;
+      ADDR_JOBS_ADMITTED: read_value = job_count[COUNT_ADMITTED];
+      ADDR_RESULTS: read_value = job_count[COUNT_RESULTS];
+      ADDR_ERRORS: read_value = job_count[COUNT_ERRORS];
+      ADDR_BEATS_DISCARDED: read_value = job_count[COUNT_DISCARDED];
       ADDR_IRQ_STATUS: read_value = {27'd0, irq_status};
       ADDR_IRQ_ENABLE: read_value = {27'd0, irq_enable};
       default: mapped = 1'b0;
@@ -499,30 +503,25 @@ module hdo_ctrl_regs
   // Counters
   // ---------------------------------------------------------------------------
   // Events are registered first so that every incrementer starts at a flop. A
-  // counter shows an event one cycle late, and an event in the cycle of a
-  // clearing write is counted after the clear.
-  logic                     admit_event;
-  logic                     commit_event;
-  logic                     error_event;
-  logic                     discard_event;
+  // counter therefore shows an event a cycle after the log does, and an event
+  // in the access cycle of a clearing write or the cycle before is counted
+  // after the clear.
+  logic [ JOB_COUNTERS-1:0] job_event;
   logic [EVENT_COUNT_W-1:0] corrected_event_count;
   logic [EVENT_COUNT_W-1:0] uncorrectable_event_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      admit_event               <= 1'b0;
-      commit_event              <= 1'b0;
-      error_event               <= 1'b0;
-      discard_event             <= 1'b0;
+      job_event                 <= '0;
       corrected_event_count     <= '0;
       uncorrectable_event_count <= '0;
     end else begin
-      admit_event               <= ingest_ctrl_admit;
-      commit_event              <= result_all_commit;
-      error_event               <= result_all_commit_error;
-      discard_event             <= ingest_ctrl_discard;
-      corrected_event_count     <= corrected_events;
-      uncorrectable_event_count <= uncorrectable_events;
+      job_event[COUNT_ADMITTED]  <= ingest_ctrl_admit;
+      job_event[COUNT_RESULTS]   <= result_all_commit;
+      job_event[COUNT_ERRORS]    <= result_all_commit_error;
+      job_event[COUNT_DISCARDED] <= ingest_ctrl_discard;
+      corrected_event_count      <= corrected_events;
+      uncorrectable_event_count  <= uncorrectable_events;
     end
   end
 
@@ -553,44 +552,22 @@ module hdo_ctrl_regs
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      jobs_admitted_count <= '0;
-    end else if (clear_hit[index_of(ADDR_JOBS_ADMITTED)]) begin
-      jobs_admitted_count <= JOB_COUNT_W'(admit_event);
-    end else if (admit_event) begin
-      jobs_admitted_count <= jobs_admitted_count + 1'b1;
-    end
-  end
+  // Job and beat counters sit at consecutive words from JOBS_ADMITTED
+  for (genvar counter = 0; counter < JOB_COUNTERS; counter++) begin : g_job_count
+    localparam logic [APB_ADDR_W-1:0] COUNT_ADDR = ADDR_JOBS_ADMITTED + APB_ADDR_W'(4 * counter);
+    logic [JOB_COUNT_W-1:0] count;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      results_count <= '0;
-    end else if (clear_hit[index_of(ADDR_RESULTS)]) begin
-      results_count <= JOB_COUNT_W'(commit_event);
-    end else if (commit_event) begin
-      results_count <= results_count + 1'b1;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count <= '0;
+      end else if (clear_hit[index_of(COUNT_ADDR)]) begin
+        count <= JOB_COUNT_W'(job_event[counter]);
+      end else if (job_event[counter]) begin
+        count <= count + 1'b1;
+      end
     end
-  end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      errors_count <= '0;
-    end else if (clear_hit[index_of(ADDR_ERRORS)]) begin
-      errors_count <= JOB_COUNT_W'(error_event);
-    end else if (error_event) begin
-      errors_count <= errors_count + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      discarded_count <= '0;
-    end else if (clear_hit[index_of(ADDR_BEATS_DISCARDED)]) begin
-      discarded_count <= JOB_COUNT_W'(discard_event);
-    end else if (discard_event) begin
-      discarded_count <= discarded_count + 1'b1;
-    end
+    assign job_count[counter] = count;
   end
 
   // ---------------------------------------------------------------------------
