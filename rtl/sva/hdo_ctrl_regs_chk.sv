@@ -8,20 +8,21 @@ module hdo_ctrl_regs_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                  psel,
-    input logic                  penable,
-    input logic                  pwrite,
-    input logic [APB_ADDR_W-1:0] paddr,
-    input logic [APB_DATA_W-1:0] pwdata,
-    input logic [APB_STRB_W-1:0] pstrb,
-    input logic [APB_DATA_W-1:0] prdata,
-    input logic                  pready,
-    input logic                  pslverr,
-    input logic                  irq,
-    input logic                  regs_mem_req,
-    input logic                  mem_regs_done,
-    input logic [          15:0] ecc_corrected_count,
-    input logic [          15:0] ecc_uncorrectable_count
+    input logic                        psel,
+    input logic                        penable,
+    input logic                        pwrite,
+    input logic [APB_ADDR_W-1:0]       paddr,
+    input logic [APB_DATA_W-1:0]       pwdata,
+    input logic [APB_STRB_W-1:0]       pstrb,
+    input logic [APB_DATA_W-1:0]       prdata,
+    input logic                        pready,
+    input logic                        pslverr,
+    input logic                        irq,
+    input logic                        regs_mem_req,
+    input logic                        mem_regs_done,
+    input logic [          15:0]       ecc_corrected_count,
+    input logic [          15:0]       ecc_uncorrectable_count,
+    input logic [           3:0][31:0] job_count
 );
 
   // Port wait, decode and completion of the longest memory command
@@ -100,6 +101,28 @@ module hdo_ctrl_regs_chk
       ecc_uncorrectable_count == '1 |=>
       ecc_uncorrectable_count == '1 || ecc_uncorrectable_count < 16'd6);
 
+  // A job or beat counter holds, steps by one through the wrap, or clears to
+  // the event of its clearing cycle. The previous value is kept in a flop
+  // because $past in this loop gave wrong values in Verilator 5.052.
+  for (genvar counter = 0; counter < 4; counter++) begin : g_job_count
+    logic [31:0] count;
+    logic [31:0] count_previous;
+
+    assign count = job_count[counter];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_previous <= '0;
+      end else begin
+        count_previous <= count;
+      end
+    end
+
+    a_job_count_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        count - count_previous <= 32'd1 || count <= 32'd1);
+  end
+
   c_memory_command :
   cover property (@(posedge clk) disable iff (!rst_n) regs_mem_req);
 
@@ -124,5 +147,6 @@ bind hdo_ctrl_regs hdo_ctrl_regs_chk u_regs_chk (
     .regs_mem_req           (regs_mem_req),
     .mem_regs_done          (mem_regs_done),
     .ecc_corrected_count    (ecc_corrected_count),
-    .ecc_uncorrectable_count(ecc_uncorrectable_count)
+    .ecc_uncorrectable_count(ecc_uncorrectable_count),
+    .job_count              (job_count)
 );
