@@ -356,7 +356,26 @@ Offset   Name                Access  Reset       Content
 
 Registers marked WC are cleared by any write with a nonzero PSTRB.
 ECC_CORRECTED and ECC_UNCORRECTABLE are 16 bits wide and saturate at 0xFFFF.
-JOBS_ADMITTED, RESULTS, ERRORS and BEATS_DISCARDED are 32 bits wide and wrap.
+JOBS_ADMITTED, RESULTS, ERRORS and BEATS_DISCARDED are 32 bits wide and wrap
+from 0xFFFFFFFF to 0.
+
+ECC_LOG and IRQ_STATUS show an event from the cycle after it occurs, and the
+counters from the second cycle after. A clearing write (WC, or a W1C write of
+ECC_LOG.VALID or of an IRQ_STATUS bit) takes effect at the clock edge that ends
+its access cycle, the cycle in which PREADY is high. It clears what the register
+shows in that cycle, and an event that the register does not show yet is
+applied after the clear. An event is therefore never lost or counted twice
+around a clear. The outcome for one event in cycle e and a clearing write whose
+access cycle is a is given in the following table.
+
+==================  ==================================  ===================
+Event cycle e       Counter after the write             ECC_LOG.VALID or
+                                                        IRQ_STATUS bit
+==================  ==================================  ===================
+a − 2 or earlier    Cleared, the event not counted      Cleared
+a − 1               Cleared, then the event counted     Cleared
+a or later          Cleared, then the event counted     Set by the event
+==================  ==================================  ===================
 
 7.2 Field rules
 ---------------
@@ -403,8 +422,8 @@ sources are given in the following table.
 Bit                  Set when
 ===================  ==========================================================
 RESULT               Any result is committed to the result FIFO
-ECC_CORRECTED        A corrected event is logged
-ECC_UNCORRECTABLE    An uncorrectable event is logged
+ECC_CORRECTED        A corrected ECC event is committed
+ECC_UNCORRECTABLE    An uncorrectable ECC event is committed
 JOB_ERROR            An error or abort result is committed
 ABORT_DONE           An abort has completed
 ===================  ==========================================================
@@ -453,12 +472,14 @@ certified, and every pattern of the budget otherwise. Events of later patterns
 are dropped, so the set of events never depends on pipeline depth or APB
 timing. The order between the pattern events of one job and the load events of
 the next is not fixed, so the final ECC_LOG can depend on timing when both
-occur, while the counters do not. When
-several events commit in one cycle, ECC_LOG keeps the one of the highest
-pattern number, and a pattern event is kept over a generator event. The
-counters and ECC_LOG show an event at most two cycles after it is committed.
-When a clearing write meets an event in the same cycle, the event wins: it is
-counted after the clear, and it sets its IRQ_STATUS bit and ECC_LOG.VALID.
+occur, while the counters do not.
+
+Up to five events can commit in one cycle, one generator event and one pattern
+event per lane, for instance when the load of one job overlaps the search of
+the other. Every one of them is counted and sets its IRQ_STATUS bit. ECC_LOG
+keeps only one of them. A pattern event is kept over a generator event, and of
+several pattern events the one of the highest pattern number is kept. An event
+that meets a clearing write is treated as in section 7.1.
 
 An uncorrectable pattern u ends the job with a pattern-memory error unless a
 candidate before u is certified. Candidate u and later ones are not scored.
