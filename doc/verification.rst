@@ -205,6 +205,59 @@ where the model knows IRQ_STATUS. Results lost to a reset are not compared.
 Outside ``RSTW`` an APB transfer is never in progress when ``rst_n`` asserts,
 because commands run one at a time.
 
+1.9 Register block testbench
+----------------------------
+
+``tb_regs`` (file list ``dv/unit/regs/tb.f``) drives the ports of
+``hdo_ctrl_regs`` directly, with its checker bound in. An event at the block's
+ECC and job event inputs is taken as committed at the clock edge that samples
+it. A model written from sections 7 to 9 of the specification steps at every
+edge and holds the expected ECC_LOG, counters, IRQ_STATUS and IRQ_ENABLE.
+Every APB read is compared with it, and ``irq`` is compared at every edge. The
+specification does not fix the cycle in which a read samples its register, so
+a read may return the value of any cycle of its transfer. The parts of the
+test are listed in the following table.
+
+===================  ==========================================================
+Part                 Checks
+===================  ==========================================================
+Reset                A read of ID whose setup phase is sampled at the first
+                     edge after reset, once after a reset alone and once after
+                     a reset in mid-traffic, with events running through it,
+                     then every modelled register
+Clear races          ECC_LOG, both ECC counters, the four job counters and
+                     each IRQ_STATUS bit, each with one event against a
+                     clearing write at offsets of −5 to 3 cycles. The outcome
+                     of the table in section 7.1 is also checked on its own,
+                     and the run fails unless offsets −2 to 1 are all reached.
+Events in one cycle  Six fixed and 40 random mixes of a generator event and
+                     pattern lanes, with ECC_LOG, both ECC counters and
+                     IRQ_STATUS read back
+Wrap                 Each 32-bit counter preloaded to 0xFFFFFFFE and stepped
+                     to 0xFFFFFFFF, 0 and 1
+Saturation           Each ECC counter preloaded to 0xFFFC, then five events
+                     in one cycle and one more
+Random traffic       20,000 and then 2,000 cycles of random events, reads and
+                     clearing writes with random PSTRB
+===================  ==========================================================
+
+A counter is preloaded at a falling clock edge by a ``force`` of its flop that
+is released at once. The flop keeps the forced value until the next rising
+edge, where the design takes over again, and both simulators treat it that
+way. The model is set to the same value. Assertions are off from the cycle
+before a job counter deposit to the cycle after it, because the checker's
+counter step assertion would see the jump. Verilator's lint takes the force
+for a second driver, so ``dv/lint/waivers.vlt`` waives MULTIDRIVEN on the
+counters of ``hdo_ctrl_regs.sv`` in testbench builds, and the design build is
+linted without that waiver.
+
+The testbench issues no memory command and writes neither CONFIG, CONTROL nor
+a slot register. It only checks that the outputs driven by those registers
+keep their reset values, so those registers are exercised by the top-level
+cases alone. The test target names the module to start from random values
+after the unit (``hdo_regs``), which does not exist, so in the simulator the
+block starts from unknown values. Verilator starts it from random values.
+
 2 Reference model
 =================
 

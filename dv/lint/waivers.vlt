@@ -14,3 +14,7 @@ lint_off -rule PROCASSINIT -file "*dv/*"
 // The testbench reset drives the asynchronous reset of the design and is also
 // sampled by testbench processes on the clock.
 lint_off -rule SYNCASYNCNET -file "*dv/*" -match "*'tb_*.rst_n'"
+
+// The register testbench preloads counters by force and release just before a
+// wrap. The design build is linted without this waiver.
+lint_off -rule MULTIDRIVEN -file "*rtl/hdo_ctrl_regs.sv" -match "*count'*"

@@ -1,0 +1,4 @@
+rtl/hdo_pkg.sv
+rtl/hdo_ctrl_regs.sv
+rtl/sva/hdo_ctrl_regs_chk.sv
+dv/unit/regs/tb_regs.sv
