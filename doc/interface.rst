@@ -372,10 +372,13 @@ access cycle is a is given in the following table.
 Event cycle e       Counter after the write             ECC_LOG.VALID or
                                                         IRQ_STATUS bit
 ==================  ==================================  ===================
-a − 2 or earlier    Cleared, the event not counted      Cleared
+a − 2 or earlier    Event counted, then cleared         Cleared
 a − 1               Cleared, then the event counted     Cleared
 a or later          Cleared, then the event counted     Set by the event
 ==================  ==================================  ===================
+
+A read returns the value that the register shows in one of the cycles of its
+transfer, so a read that meets an event may or may not include it.
 
 7.2 Field rules
 ---------------
