@@ -208,7 +208,7 @@ because commands run one at a time.
 1.9 Register block testbench
 ----------------------------
 
-``tb_regs`` (file list ``dv/unit/regs/tb.f``) drives the ports of
+``tb_ctrl_regs`` (file list ``dv/unit/ctrl_regs/tb.f``) drives the ports of
 ``hdo_ctrl_regs`` directly, with its checker bound in. An event at the block's
 ECC and job event inputs is taken as committed at the clock edge that samples
 it. A model written from sections 7 to 9 of the specification steps at every
@@ -254,9 +254,8 @@ linted without that waiver.
 The testbench issues no memory command and writes neither CONFIG, CONTROL nor
 a slot register. It only checks that the outputs driven by those registers
 keep their reset values, so those registers are exercised by the top-level
-cases alone. The test target names the module to start from random values
-after the unit (``hdo_regs``), which does not exist, so in the simulator the
-block starts from unknown values. Verilator starts it from random values.
+cases alone. Like every unit testbench, it starts the block from random
+values in both simulators.
 
 2 Reference model
 =================

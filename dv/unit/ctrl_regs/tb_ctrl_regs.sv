@@ -1,8 +1,8 @@
 // =============================================================================
-// tb_regs.sv : self-checking testbench of the register block
+// tb_ctrl_regs.sv : self-checking testbench of the register block
 // =============================================================================
 
-module tb_regs;
+module tb_ctrl_regs;
   import hdo_pkg::*;
 
   // ---------------------------------------------------------------------------
