@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import itertools
 import sys
 from pathlib import Path
 
@@ -73,6 +74,19 @@ class Case:
     def reset(self, cycles):
         self.block.reset()
         self.lines.append(f"RST {cycles:x}")
+
+    def sink_hold(self, beats=0):
+        self.lines.append(f"SINK 0 {beats:x}" if beats else "SINK 0")
+
+    def sink_release(self):
+        self.lines.append("SINK 1")
+
+    def expect_register(self, addr, value, mask=MASK32):
+        """A register at a point the timing fixes but the model cannot see."""
+        self.lines.append(f"R {addr:03x} {value & mask:08x} {mask:08x}")
+
+    def expect_status(self, value, mask=MASK32):
+        self.expect_register(blk.STATUS, value, mask)
 
     def may_abort(self, first):
         """Results from index first on may also come back aborted."""
@@ -1063,6 +1077,220 @@ def larger_code(name, code_name, count, budget, seed):
     return case
 
 
+# -----------------------------------------------------------------------------
+# Metric and stop boundary
+# -----------------------------------------------------------------------------
+def model_result(case, soft, slot, budget, stop):
+    job = dec.Job(word=dec.JobWord(slot, budget, stop, 0), params=case.block.slots[slot].params,
+                  mag_bits=case.block.mag_bits, sat_limit=case.block.sat_limit, soft=list(soft))
+    return dec.decode(job, case.block.memories)[0]
+
+
+def noisy_codewords(code, count, seed, low, high, errors, error_high=None):
+    """Codewords at random magnitudes from low to high, with up to errors signs
+    inverted, at magnitudes from 1 to error_high where it is given."""
+    rng = np.random.default_rng(seed)
+    messages = rng.integers(0, 2, size=(count, code.k))
+    frames = []
+    for word in code.encode_array(messages):
+        levels = rng.integers(low, high + 1, size=code.n)
+        soft = [-int(level) if bit else int(level) for bit, level in zip(word, levels)]
+        for p in rng.choice(code.n, size=int(rng.integers(0, errors + 1)), replace=False):
+            level = abs(soft[p]) if error_high is None else int(rng.integers(1, error_high + 1))
+            soft[p] = level if soft[p] < 0 else -level
+        frames.append(soft)
+    return frames
+
+
+def window_error_frames(code, masks, count, seed, low=27, high=31):
+    """Codewords at high magnitudes with the signs inverted on the window
+    positions that one mask selects, so that the candidate of that mask is the
+    codeword itself. The masks are taken in turn."""
+    rng = np.random.default_rng(seed)
+    width = min(dec.WINDOW, code.k)
+    for index in range(count):
+        mask = masks[index % len(masks)]
+        word = code.encode_array(rng.integers(0, 2, size=(1, code.k)))[0]
+        levels = [int(level) for level in rng.integers(low, high + 1, size=code.n)]
+        reduction = dec.reduce(code.rows, code.n, code.k, dec.rank(levels, 5))
+        soft = [-level if bit else level for bit, level in zip(word, levels)]
+        for j in range(width):
+            if (mask >> j) & 1:
+                p = reduction.pivot_cols[code.k - 1 - j]
+                soft[p] = -soft[p]
+        yield soft
+
+
+def last_group_frames(case, sources, budgets, stop):
+    """For each budget, a frame certified at its last pattern and, where the
+    last group has more than one lane, one certified earlier in that group."""
+    top = max(budgets)
+    wanted = set()
+    for budget in budgets:
+        wanted.add(budget - 1)
+    found = {}
+    for soft in sources:
+        index = model_result(case, soft, 0, top, stop).certified_index
+        if index >= 0:
+            found.setdefault(index, soft)
+        if wanted <= set(found) and all(
+                budget % 4 == 1 or any(i in found for i in range(budget - 1 - (budget - 1) % 4, budget - 1))
+                for budget in budgets):
+            break
+
+    # a frame certified at s certifies at s under every budget above s
+    chosen = []
+    for budget in budgets:
+        last = budget - 1
+        if last in found:
+            chosen.append((budget, last, found[last]))
+        earlier = [index for index in range(last - last % 4, last) if index in found]
+        if earlier:
+            chosen.append((budget, earlier[0], found[earlier[0]]))
+    missing = sorted(index for index in wanted if index not in found)
+    if missing:
+        case.notes.append(f"{STOP_LABELS[stop]}: no frame found certified at pattern "
+                          + ", ".join(str(index) for index in missing))
+    return chosen
+
+
+def hold_round(case, jobs, stop, wait):
+    """Send jobs back to back with the result sink held, then release it."""
+    case.write(blk.JOBS_ADMITTED, 0)
+    case.sink_hold()
+    for index, (soft, budget) in enumerate(jobs):
+        case.send(soft, index % 2, budget, stop)
+    case.wait(wait)
+    case.comment("two results in the FIFO, the third job waits for a place, the next first beat is held")
+    case.expect_status(0x1)
+    case.expect_register(blk.JOBS_ADMITTED, 3)
+    case.sink_release()
+    case.sync()
+    case.read(blk.JOBS_ADMITTED)
+
+
+def halt_last_beat():
+    case = Case("halt_last_beat", "certified at the last pattern of a job, result FIFO full", seed=181)
+    ebch = setup(case, 0, "ebch128", 0, 4)
+    case.load_slot(1, ebch, 512)
+    case.load_patterns(512, patterns.read_table("ebch128")[:4])
+    case.plusargs = "+src_gap=0"
+
+    # GMD does not certify channel frames of 128 symbols at 8 to 12 dB, because
+    # the quantizer puts the largest magnitude near 31, so three of every four
+    # GMD frames are strong codewords with a few sign errors.
+    bgwg_frames = [soft for ebno in range(8, 13) for soft in random_frames(ebch, float(ebno), 8, 1810 + ebno)]
+    strong = noisy_codewords(ebch, 30, 1820, 24, 31, 3, error_high=6)
+    weak = [soft for ebno in range(8, 13) for soft in random_frames(ebch, float(ebno), 2, 1830 + ebno)]
+    gmd_frames = [strong[i - i // 4] if i % 4 != 3 else weak[i // 4] for i in range(40)]
+
+    for stop, frames in ((dec.STOP_BGWG, bgwg_frames), (dec.STOP_GMD, gmd_frames)):
+        certified = sum(model_result(case, soft, 0, 1, stop).stop_fired for soft in frames)
+        case.comment(f"(128,64), budget 1, {STOP_LABELS[stop]}, slots alternating: "
+                     f"{certified} of {len(frames)} certified at pattern 0")
+        for index, soft in enumerate(frames[:28]):
+            case.send(soft, index % 2, 1, stop)
+        case.sync()
+        case.comment("six more with the result sink held until admission stops")
+        hold_round(case, [(soft, 1) for soft in frames[28:34]], stop, 2000)
+        hold_round(case, [(soft, 1) for soft in frames[34:40]], stop, 2000)
+
+    case.comment("Golay in both slots, each with its own pattern entries")
+    golay = codes.get("golay24")
+    masks = patterns.read_table("golay24")[:16]
+    for slot, base in ((0, 256), (1, 768)):
+        case.write(blk.SLOT_CTRL[slot], 0)
+        case.load_slot(slot, golay, base)
+        case.load_patterns(base, masks)
+
+    # Channel frames certify under BGWG at later patterns, though rarely at
+    # the deeper ones, and GMD almost only at pattern 0. Frames with sign
+    # errors on the window positions of one mask fill in what the search
+    # misses.
+    budgets = (1, 2, 3, 4, 5, 6, 8, 11, 16)
+    directed = list(window_error_frames(golay, masks, 48, 1880))
+    channel_frames = itertools.chain(
+        (soft for seed in (1840, 1841, 1842) for soft in random_frames(golay, 1.0 + seed % 3, 1000, seed)),
+        directed)
+    gmd_sources = itertools.chain(noisy_codewords(golay, 1000, 1860, 8, 31, 3), directed)
+    for stop, sources in ((dec.STOP_BGWG, channel_frames), (dec.STOP_GMD, gmd_sources)):
+        chosen = last_group_frames(case, sources, budgets, stop)
+        case.comment(f"Golay, {STOP_LABELS[stop]}, certified in the last group: "
+                     + ", ".join(f"budget {budget} at {index}" for budget, index, _ in chosen))
+        for index, (budget, at, soft) in enumerate(chosen):
+            result = case.send(soft, index % 2, budget, stop)
+            assert result.certified_index == at
+        case.sync()
+        case.comment("again with the result sink held until admission stops")
+        for start in range(0, len(chosen) - 5, 6):
+            hold_round(case, [(soft, budget) for budget, _, soft in chosen[start:start + 6]], stop, 800)
+    case.read(blk.RESULTS)
+    return case
+
+
+def send_padded(case, soft, slot, budget, stop, pad):
+    """Send a frame whose lane past n carries pad as its soft value."""
+    word = dec.JobWord(slot=slot, budget=budget, stop=stop, tag=case.next_tag())
+    beats = case.frame_beats(soft, word)
+    beat, lane = divmod(len(soft), dec.SYMBOLS_PER_BEAT)
+    byte = (pad & 0x3F) | (int(case.rng.integers(0, 4)) << 6)
+    beats[beat][0] = (beats[beat][0] & ~(0xFF << (8 * lane))) | (byte << (8 * lane))
+    before = len(case.block.results)
+    case.queue(beats)
+    return case.block.results[before]
+
+
+def gmd_pad_lane():
+    case = Case("gmd_pad_lane", "GMD with a soft value in the lane past n", seed=191)
+    bch = setup(case, 0, "bch15", 0, 16)
+    hamming = setup(case, 1, "hamming74", 16, 16)
+    pads = (31, -31, -32, 0)
+
+    case.comment("(15,7,5) codewords at magnitude 10 with zero to three sign errors")
+    rng = np.random.default_rng(191)
+    for errors in range(4):
+        for pad in pads:
+            word = bch.encode(int(rng.integers(0, 1 << bch.k)))
+            soft = codeword_frame(word, [10] * bch.n)
+            for p in rng.choice(bch.n, size=errors, replace=False):
+                soft[p] = -soft[p]
+            result = send_padded(case, soft, 0, 8, dec.STOP_GMD, pad)
+            assert result.stop_fired or errors == 3
+
+    case.comment("random (15,7,5) frames certified only on their own largest magnitude")
+    found = 0
+    for soft in random_frames(bch, 7.0, 2000, 1910):
+        symbols = dec.split(soft, bch.n)
+        result = model_result(case, soft, 0, 8, dec.STOP_GMD)
+        full_scale = dec.MAG_MAX * (bch.n - bch.d) < symbols.mag_sum - 2 * result.metric
+        if result.stop_fired and not full_scale:
+            send_padded(case, soft, 0, 8, dec.STOP_GMD, pads[found % 4])
+            found += 1
+            if found == 16:
+                break
+    assert found == 16
+
+    # All magnitudes are equal, so positions 0 to 6 form the MRB, and a frame
+    # that inverts every parity bit of a codeword puts pattern 0 at
+    # 8 x 31 = 248, where M - 2 lambda is negative.
+    case.comment("every magnitude 31, pattern 0 differs on the eight positions outside the MRB")
+    case.set_config(5, 15)
+    for message, budget, pad in ((0x00, 1, 31), (0x5A, 1, -32), (0x33, 8, 0), (0x7F, 16, -31)):
+        soft = codeword_frame(bch.encode(message) ^ 0x7F80, [31] * bch.n)
+        result = send_padded(case, soft, 0, budget, dec.STOP_GMD, pad)
+        assert result.best_index > 0 or (result.metric == 248 and not result.stop_fired)
+        assert result.saturated == bch.n and result.outcome != dec.OUTCOME_SATURATED
+    case.set_config(5, 0xFF)
+
+    case.comment("Hamming (7,4) codewords at magnitude 10 in slot 1, pad at position 7")
+    for index, pad in enumerate(pads * 2):
+        soft = codeword_frame(hamming.encode(index + 3), [10] * hamming.n)
+        send_padded(case, soft, 1, 4, dec.STOP_GMD, pad)
+    case.sync()
+    case.read(blk.RESULTS)
+    return case
+
+
 CASES = {
     "hamming74_smoke": hamming74_smoke,
     "golay_stop_off": lambda: stop_sweep("golay_stop_off", "golay24", dec.STOP_OFF, 21),
@@ -1086,6 +1314,8 @@ CASES = {
     "gmd_scale": gmd_scale,
     "qr48": lambda: larger_code("qr48", "qr48", 40, 256, 151),
     "ebch128": lambda: larger_code("ebch128", "ebch128", 30, 1024, 161),
+    "halt_last_beat": halt_last_beat,
+    "gmd_pad_lane": gmd_pad_lane,
 }
 
 

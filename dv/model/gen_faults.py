@@ -42,22 +42,12 @@ class Case(gen_cases.Case):
         level = int(bool(self.block.irq_status & self.block.irq_enable))
         self.lines.append(f"IRQ {level}")
 
-    def sink_hold(self, beats=0):
-        self.lines.append(f"SINK 0 {beats:x}" if beats else "SINK 0")
-
-    def sink_release(self):
-        self.lines.append("SINK 1")
-
     def sent(self):
         self.lines.append("Q")
 
     def refused(self, addr, data):
         """A write that the hardware refuses for a reason the model cannot see."""
         self.lines.append(f"WE {addr:03x} {data:08x}")
-
-    def expect_status(self, value, mask=MASK32):
-        """STATUS at a point the timing fixes but the model cannot see."""
-        self.lines.append(f"R {blk.STATUS:03x} {value & mask:08x} {mask:08x}")
 
     def read_either(self, addr, first, second, mask=MASK32):
         self.lines.append(f"R2 {addr:03x} {first & mask:08x} {second & mask:08x} {mask:08x}")
