@@ -1187,6 +1187,141 @@ def regs_ecc_saturation():
     return case
 
 
+# -----------------------------------------------------------------------------
+# Metric and stop boundary
+# -----------------------------------------------------------------------------
+def error_same_context():
+    case = Case("error_same_context", "error results after a decoded job of the same context", seed=475)
+    ebch = setup(case, 0, "ebch128", 0, 64)
+    rows = list(ebch.rows)
+    rows[40] = 0
+    case.load_slot(1, ebch, 512, rows=rows)
+    case.plusargs = "+src_gap=0"
+    frames = random_frames(ebch, 2.0, 400, 475)
+
+    # Decoded jobs stop at pattern 19, before the damaged word 5, and the
+    # first of each round has its best at a nonzero mask, so that a codeword
+    # rebuilt from a stale mask would show. Under BGWG that job is certified,
+    # with sign errors on the window positions of one mask.
+    def best_after_zero(stop):
+        if stop == dec.STOP_OFF:
+            sources = frames[:150]
+        else:
+            sources = gen_cases.window_error_frames(ebch, patterns.read_table("ebch128")[1:20], 40, 476)
+        for soft in sources:
+            result = gen_cases.model_result(case, soft, 0, 20, stop)
+            if result.best_index > 0 and result.outcome != dec.OUTCOME_SATURATED:
+                assert stop == dec.STOP_OFF or result.stop_fired
+                yield soft
+
+    def past_word_5(stop):
+        for soft in frames[150:300]:
+            result = gen_cases.model_result(case, soft, 0, 64, stop)
+            if result.certified_index < 0 or result.certified_index >= 20:
+                yield soft
+
+    nonzero = {stop: best_after_zero(stop) for stop in (dec.STOP_OFF, dec.STOP_BGWG)}
+    reaching = {stop: past_word_5(stop) for stop in (dec.STOP_OFF, dec.STOP_BGWG)}
+    plain = iter(frames[300:])
+
+    rounds = [
+        ("entry 20, lane 0", 20, (3, 11), dec.STOP_OFF, dec.STOP_OFF),
+        ("entry 23, lane 3", 23, (0, 29), dec.STOP_OFF, dec.STOP_BGWG),
+        ("entry 21, lane 1", 21, (7, 26), dec.STOP_BGWG, dec.STOP_BGWG),
+        ("entry 22, lane 2", 22, (15, 16), dec.STOP_BGWG, dec.STOP_OFF),
+    ]
+    for label, entry, bits, first_stop, error_stop in rounds:
+        case.comment(f"pattern {label}, bits {bits[0]} and {bits[1]}: decoded, decoded, pattern-memory "
+                     "error on the first job's context, rank shortfall, decoded, decoded")
+        for bit in bits:
+            case.flip(dec.MEM_PATTERN, 5, pattern_bit(entry, bit))
+        case.write(blk.ERRORS, 0)
+        case.send(next(nonzero[first_stop]), 0, 20, first_stop)
+        case.send(next(plain), 0, 20, dec.STOP_BGWG)
+        failed = case.send(next(reaching[error_stop]), 0, 64, error_stop)
+        assert failed.cause == dec.CAUSE_PATTERN_MEM
+        assert case.send(next(plain), 1, 64, dec.STOP_OFF).cause == dec.CAUSE_RANK
+        case.send(next(nonzero[dec.STOP_OFF]), 0, 20, dec.STOP_OFF)
+        case.send(next(plain), 0, 20, dec.STOP_BGWG)
+        case.comment("one more job, so that the next round starts on the other context")
+        case.send(next(plain), 0, 20, dec.STOP_OFF)
+        case.sync()
+        for addr in (blk.ECC_LOG, blk.ECC_UNCORRECTABLE, blk.ERRORS):
+            case.read(addr)
+        case.memory_write(dec.MEM_PATTERN, 5, case.pattern_data(5, patterns.read_table("ebch128")))
+
+    case.comment("rank shortfall right after a decoded job of its context, then word 5 read clean")
+    case.send(next(plain), 1, 64, dec.STOP_OFF)
+    case.send(next(plain), 0, 64, dec.STOP_OFF)
+    case.send(next(plain), 1, 64, dec.STOP_OFF)
+    case.send(next(plain), 0, 64, dec.STOP_BGWG)
+    case.sync()
+    case.read(blk.ERRORS)
+    case.read(blk.RESULTS)
+    return case
+
+
+def abort_round(case, soft, slot, budget, stop, delay, follow):
+    """One job, an abort delay cycles after its last beat, then the result
+    counters and the ECC log, which must agree with one another."""
+    block = case.block
+    case.write(blk.ERRORS, 0)
+    case.write(blk.ECC_CORRECTED, 0)
+    case.write(blk.ECC_LOG, 1 << 31)
+    case.write(blk.IRQ_STATUS, blk.IRQ_MASK)
+    aborted = [block.errors + 1, block.ecc_corrected, block.ecc_log]
+
+    first = len(block.results)
+    result = case.send(soft, slot, budget, stop)
+    assert result.stop_fired
+    case.sent()
+    case.wait(delay)
+    case.write(blk.CONTROL, 1)
+    case.may_abort(first)
+    case.sync()
+
+    decoded = [block.errors, block.ecc_corrected, block.ecc_log]
+    assert block.ecc_log & (1 << 31)
+    for addr, value, other in zip((blk.ERRORS, blk.ECC_CORRECTED, blk.ECC_LOG), decoded, aborted):
+        case.read_either(addr, value, other)
+    irq_mask = blk.IRQ_ECC_CORRECTED | blk.IRQ_JOB_ERROR
+    case.read_either(blk.IRQ_STATUS, block.irq_status, blk.IRQ_JOB_ERROR, irq_mask)
+    case.send(follow, slot, 4, dec.STOP_OFF)
+    case.sync()
+
+
+def abort_ecc_commit():
+    case = Case("abort_ecc_commit", "abort near the end of a job certified on a corrected pattern",
+                seed=449)
+    golay = setup(case, 0, "golay24", 0, 128)
+    ebch = setup(case, 1, "ebch128", 512, 128)
+    ebch_masks = patterns.read_table("ebch128")
+    case.plusargs = "+sink_stall=50"
+
+    golay_frame = certified_frame(case, golay, 0, 128, dec.STOP_BGWG, 6, 4490)
+    ebch_frame = next(soft for soft in gen_cases.window_error_frames(ebch, [ebch_masks[6]], 20, 4491)
+                      if gen_cases.model_result(case, soft, 1, 128, dec.STOP_BGWG).certified_index == 6)
+    golay_follow = iter(random_frames(golay, 3.0, 200, 4492))
+    ebch_follow = iter(random_frames(ebch, 3.0, 200, 4493))
+
+    sweeps = [
+        ("Golay", 0, golay_frame, golay_follow, 6, range(0, 128)),
+        ("(128,64)", 1, ebch_frame, ebch_follow, 512 + 6, range(120, 300)),
+    ]
+    for label, slot, frame, follow, entry, delays in sweeps:
+        case.comment(f"{label}: pattern entry {entry} with one flipped bit certifies")
+        case.flip(dec.MEM_PATTERN, entry // 4, pattern_bit(entry, 9))
+        case.send(frame, slot, 128, dec.STOP_BGWG)
+        case.sync()
+        case.ecc_registers()
+        for delay in delays:
+            case.comment(f"{label}, abort {delay} cycles after the last beat")
+            abort_round(case, frame, slot, 128, dec.STOP_BGWG, delay, next(follow))
+        case.flip(dec.MEM_PATTERN, entry // 4, pattern_bit(entry, 9))
+    case.read(blk.RESULTS)
+    return case
+
+
 CASES = {
     "fault_single": fault_single,
     "fault_double": fault_double,
@@ -1201,6 +1336,8 @@ CASES = {
     "reload_live": reload_live,
     "regs_irq": regs_irq,
     "regs_ecc_saturation": regs_ecc_saturation,
+    "error_same_context": error_same_context,
+    "abort_ecc_commit": abort_ecc_commit,
 }
 
 
