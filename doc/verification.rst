@@ -393,6 +393,20 @@ gmd_scale           57       GMD on Golay at equal magnitudes of 1 to 31, at
                              base candidate makes M − 2λ negative
 qr48                40       (48,24,12), budget 256, all stop rules
 ebch128             30       (128,64,22), budget 1,024, all stop rules
+halt_last_beat      136      (128,64) in both slots at budget 1, channel
+                             frames at 8 to 12 dB under BGWG and strong
+                             codewords under GMD, then Golay in both slots
+                             certified at the last pattern or in the last
+                             group of budgets 1 to 16. Frames run back to
+                             back on alternating slots, and in rounds of six
+                             with the sink held until the FIFO is full and
+                             admission stops
+gmd_pad_lane        44       GMD on (15,7,5) and Hamming (7,4) frames with
+                             31, −31, −32 or 0 in the lane past n: codewords
+                             at magnitude 10 with up to three sign errors, 16
+                             frames certified only on their own largest
+                             magnitude, and every magnitude 31 with pattern 0
+                             at λ = 248 and SAT_LIMIT 15
 ==================  =======  ==================================================
 
 The cases of ``gen_faults.py`` are listed in the following table. Where the
@@ -461,6 +475,22 @@ regs_ecc_saturation  1,095    A single flip in every pattern entry and Golay
                               row over 65 jobs, then a double flip in each of
                               64 rows over 1,030 one-beat frames, so that both
                               ECC counters saturate at 0xFFFF
+error_same_context   32       (128,64) at 2 dB in rounds of seven jobs on
+                              alternating contexts: a decoded job with its
+                              best at a nonzero mask, a pattern-memory error
+                              on the same context from a double flip in word
+                              5, a rank shortfall and decoded jobs, once for
+                              each lane of word 5
+abort_ecc_commit     618      Golay and (128,64) jobs certified at pattern 6,
+                              whose entry holds a corrected flip, with an
+                              abort 0 to 127 and 120 to 299 cycles after the
+                              last beat in steps of 1, 50 % sink stalls and
+                              the A forms. ERRORS, ECC_CORRECTED, ECC_LOG and
+                              IRQ_STATUS are read as one R2 run, so a decoded
+                              result must come with its event logged and an
+                              aborted one without it, as the events leave
+                              hdo_stop with the result (doc/design.rst
+                              section 2.5)
 ===================  =======  =================================================
 
 The directed frames of golay_runner and their situations are named in
