@@ -1125,17 +1125,14 @@ def last_group_frames(case, sources, budgets, stop):
     """For each budget, a frame certified at its last pattern and, where the
     last group has more than one lane, one certified earlier in that group."""
     top = max(budgets)
-    wanted = set()
-    for budget in budgets:
-        wanted.add(budget - 1)
+    groups = [range(budget - 1 - (budget - 1) % 4, budget) for budget in budgets]
     found = {}
     for soft in sources:
         index = model_result(case, soft, 0, top, stop).certified_index
         if index >= 0:
             found.setdefault(index, soft)
-        if wanted <= set(found) and all(
-                budget % 4 == 1 or any(i in found for i in range(budget - 1 - (budget - 1) % 4, budget - 1))
-                for budget in budgets):
+        if all(group[-1] in found and (len(group) == 1 or any(i in found for i in group[:-1]))
+               for group in groups):
             break
 
     # a frame certified at s certifies at s under every budget above s
@@ -1147,7 +1144,7 @@ def last_group_frames(case, sources, budgets, stop):
         earlier = [index for index in range(last - last % 4, last) if index in found]
         if earlier:
             chosen.append((budget, earlier[0], found[earlier[0]]))
-    missing = sorted(index for index in wanted if index not in found)
+    missing = sorted(budget - 1 for budget in budgets if budget - 1 not in found)
     if missing:
         case.notes.append(f"{STOP_LABELS[stop]}: no frame found certified at pattern "
                           + ", ".join(str(index) for index in missing))
