@@ -1,5 +1,6 @@
 rtl/hdo_pkg.sv
 rtl/hdo_reset_sync.sv
+rtl/hdo_delay.sv
 rtl/hdo_ram_sp_model.sv
 rtl/hdo_ram_sp.sv
 rtl/hdo_secded_enc.sv
@@ -9,6 +10,7 @@ rtl/hdo_rank.sv
 rtl/hdo_gje_pivot.sv
 rtl/hdo_gje.sv
 rtl/hdo_reenc.sv
+rtl/hdo_cand_codeword.sv
 rtl/hdo_cand.sv
 rtl/hdo_metric_tree.sv
 rtl/hdo_metric.sv

@@ -33,15 +33,20 @@ module hdo_cand #(
     input logic stop_cand_halt,
     input logic stop_cand_halt_ctx,
 
-    // Candidate stream
-    output logic                                      cand_metric_valid,
-    output hdo_pkg::group_t                           cand_metric_group,
-    output hdo_pkg::lane_info_t [LANES-1:0]           cand_metric_lane,
-    output logic                [LANES-1:0][NMAX-1:0] cand_metric_cw
+    // Candidate stream to metric and stop
+    output logic                                      cand_all_valid,
+    output hdo_pkg::group_t                           cand_all_group,
+    output hdo_pkg::lane_info_t [LANES-1:0]           cand_all_lane,
+    output logic                [LANES-1:0][NMAX-1:0] cand_all_cw,
+
+    // First tail rank of each lane, to stop
+    output logic [LANES-1:0][hdo_pkg::N_W-1:0] cand_stop_threshold
 );
 
   import hdo_pkg::CONTEXTS;
   import hdo_pkg::K_W;
+  import hdo_pkg::N_W;
+  import hdo_pkg::D_W;
   import hdo_pkg::WCOUNT_W;
   import hdo_pkg::PAT_CNT_W;
   import hdo_pkg::PAT_ADDR_W;
@@ -251,21 +256,19 @@ module hdo_cand #(
   logic [LANES-1:0][    NMAX-1:0] codeword;
   logic [LANES-1:0][WCOUNT_W-1:0] weight;
 
-  // Balanced trees, so the 24-row XOR and the count stay log-depth
-  function automatic logic [NMAX-1:0] select_xor(input logic [WINDOW-1:0][NMAX-1:0] rows,
-                                                 input logic [WINDOW-1:0] mask);
-    logic [WINDOW-1:0][NMAX-1:0] terms;
-    for (int row = 0; row < WINDOW; row++) begin
-      terms[row] = rows[row] & {NMAX{mask[row]}};
-    end
-    for (int span = 1; span < WINDOW; span = span * 2) begin
-      for (int row = 0; row + span < WINDOW; row = row + 2 * span) begin
-        terms[row] = terms[row] ^ terms[row+span];
-      end
-    end
-    return terms[0];
-  endfunction
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    hdo_cand_codeword #(
+        .NMAX  (NMAX),
+        .WINDOW(WINDOW)
+    ) u_codeword (
+        .in_base     (reenc_cand_base[ctx_s1]),
+        .in_rows     (reenc_cand_window[ctx_s1]),
+        .in_mask     (mask_s1[lane]),
+        .out_codeword(codeword[lane])
+    );
+  end
 
+  // Balanced tree, so the count stays log-depth
   function automatic logic [WCOUNT_W-1:0] popcount(input logic [WINDOW-1:0] mask);
     logic [WINDOW-1:0][WCOUNT_W-1:0] sums;
     for (int row = 0; row < WINDOW; row++) begin
@@ -279,42 +282,54 @@ module hdo_cand #(
     return sums[0];
   endfunction
 
+  // The tail T of the stop rules is ranks n - t and up, with t = max(d - w, 0)
+  token_t                      beat_token;
+  logic   [  D_W-1:0]          n_minus_d;
+  logic   [LANES-1:0][N_W-1:0] threshold;
+
+  assign beat_token = token_bank[ctx_s1];
+  assign n_minus_d  = beat_token.desc.slot_param.n - beat_token.desc.slot_param.d;
+
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      codeword[lane] = reenc_cand_base[ctx_s1] ^
-          select_xor(reenc_cand_window[ctx_s1], mask_s1[lane]);
-      weight[lane] = popcount(mask_s1[lane]);
+      weight[lane]    = popcount(mask_s1[lane]);
+      threshold[lane] = beat_token.desc.slot_param.n;
+      if (beat_token.desc.slot_param.d > D_W'(weight[lane])) begin
+        threshold[lane] = n_minus_d + N_W'(weight[lane]);
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cand_metric_valid <= 1'b0;
-      cand_metric_group <= '0;
-      cand_metric_lane  <= '0;
+      cand_all_valid <= 1'b0;
+      cand_all_group <= '0;
+      cand_all_lane  <= '0;
     end else if (ctrl_all_flush) begin
-      cand_metric_valid <= 1'b0;
+      cand_all_valid <= 1'b0;
     end else begin
-      cand_metric_valid <= valid_s1;
+      cand_all_valid <= valid_s1;
       if (valid_s1) begin
-        cand_metric_group.token <= token_bank[ctx_s1];
-        cand_metric_group.last  <= last_s1;
-        cand_metric_group.index <= PAT_CNT_W'({group_s1, LANE_BITS'(0)});
+        cand_all_group.token <= beat_token;
+        cand_all_group.last  <= last_s1;
+        cand_all_group.index <= PAT_CNT_W'({group_s1, LANE_BITS'(0)});
         for (int lane = 0; lane < LANES; lane++) begin
-          cand_metric_lane[lane].valid  <= lanes_s1[lane];
-          cand_metric_lane[lane].weight <= weight[lane];
-          cand_metric_lane[lane].ecc    <= ecc_s1[lane];
+          cand_all_lane[lane].valid  <= lanes_s1[lane];
+          cand_all_lane[lane].mask   <= mask_s1[lane];
+          cand_all_lane[lane].weight <= weight[lane];
+          cand_all_lane[lane].ecc    <= ecc_s1[lane];
         end
       end
     end
   end
 
   // Lanes without a pattern carry a zero codeword, to keep bank contents of an
-  // unused context out of the metric trees.
+  // unused context out of the metric and tail trees.
   always_ff @(posedge clk) begin
     if (valid_s1) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        cand_metric_cw[lane] <= lanes_s1[lane] ? codeword[lane] : '0;
+        cand_all_cw[lane]         <= lanes_s1[lane] ? codeword[lane] : '0;
+        cand_stop_threshold[lane] <= threshold[lane];
       end
     end
   end

@@ -13,23 +13,21 @@ module hdo_metric
     input logic ctrl_all_flush,
 
     // Candidate stream
-    input logic                             cand_metric_valid,
-    input group_t                           cand_metric_group,
-    input lane_info_t [LANES-1:0]           cand_metric_lane,
-    input logic       [LANES-1:0][NMAX-1:0] cand_metric_cw,
+    input logic                             cand_all_valid,
+    input group_t                           cand_all_group,
+    input lane_info_t [LANES-1:0]           cand_all_lane,
+    input logic       [LANES-1:0][NMAX-1:0] cand_all_cw,
 
     // Symbol banks
     input logic [CONTEXTS-1:0][NMAX-1:0]            ingest_all_hd,
     input logic [CONTEXTS-1:0][NMAX-1:0][MAG_W-1:0] ingest_all_mag,
 
-    // Scored stream
-    output logic                             metric_stop_valid,
-    output group_t                           metric_stop_group,
-    output lane_info_t [LANES-1:0]           metric_stop_lane,
-    output logic       [LANES-1:0][NMAX-1:0] metric_stop_cw,
-    output compare_t   [LANES-1:0]           metric_stop_compare,
-    output best_t                            metric_stop_final,
-    output logic       [ NMAX-1:0]           metric_stop_final_cw
+    // Compare records
+    output logic                   metric_stop_valid,
+    output group_t                 metric_stop_group,
+    output lane_info_t [LANES-1:0] metric_stop_lane,
+    output compare_t   [LANES-1:0] metric_stop_compare,
+    output best_t                  metric_stop_final
 );
 
   // A metric travels as a key with an absent flag on top, so an unscored lane
@@ -41,18 +39,17 @@ module hdo_metric
   // ---------------------------------------------------------------------------
   // Stages 1 to 3: discrepancy trees
   // ---------------------------------------------------------------------------
-  logic                                 valid_s1;
-  logic                                 valid_s2;
+  localparam int TREE_LATENCY = 3;
+
+  typedef struct packed {
+    group_t                 group;
+    lane_info_t [LANES-1:0] lane;
+  } beat_t;
+
   logic                                 valid_s3;
-  group_t                               group_s1;
-  group_t                               group_s2;
+  beat_t                                beat_s3;
   group_t                               group_s3;
-  lane_info_t [LANES-1:0]               lane_s1;
-  lane_info_t [LANES-1:0]               lane_s2;
   lane_info_t [LANES-1:0]               lane_s3;
-  logic       [LANES-1:0][    NMAX-1:0] cw_s1;
-  logic       [LANES-1:0][    NMAX-1:0] cw_s2;
-  logic       [LANES-1:0][    NMAX-1:0] cw_s3;
 
   logic       [LANES-1:0]               tree_valid_s3;
   logic       [LANES-1:0][METRIC_W-1:0] lambda_s3;
@@ -61,7 +58,7 @@ module hdo_metric
   logic       [ NMAX-1:0]               beat_hd;
   logic       [ NMAX-1:0][   MAG_W-1:0] beat_mag;
 
-  assign beat_ctx = cand_metric_group.token.ctx;
+  assign beat_ctx = cand_all_group.token.ctx;
   assign beat_hd  = ingest_all_hd[beat_ctx];
   assign beat_mag = ingest_all_mag[beat_ctx];
 
@@ -73,43 +70,29 @@ module hdo_metric
     ) u_tree (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (cand_metric_valid && cand_metric_lane[lane].valid),
-        .in_select(cand_metric_cw[lane] ^ beat_hd),
+        .in_valid (cand_all_valid && cand_all_lane[lane].valid),
+        .in_select(cand_all_cw[lane] ^ beat_hd),
         .in_value (beat_mag),
         .out_valid(tree_valid_s3[lane]),
         .out_sum  (lambda_s3[lane])
     );
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s1 <= 1'b0;
-      valid_s2 <= 1'b0;
-      valid_s3 <= 1'b0;
-    end else begin
-      valid_s1 <= cand_metric_valid && !ctrl_all_flush;
-      valid_s2 <= valid_s1 && !ctrl_all_flush;
-      valid_s3 <= valid_s2 && !ctrl_all_flush;
-    end
-  end
+  hdo_delay #(
+      .WIDTH ($bits(beat_t)),
+      .STAGES(TREE_LATENCY)
+  ) u_beat_delay (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (ctrl_all_flush),
+      .in_valid (cand_all_valid),
+      .in_data  ({cand_all_group, cand_all_lane}),
+      .out_valid(valid_s3),
+      .out_data (beat_s3)
+  );
 
-  always_ff @(posedge clk) begin
-    if (cand_metric_valid) begin
-      group_s1 <= cand_metric_group;
-      lane_s1  <= cand_metric_lane;
-      cw_s1    <= cand_metric_cw;
-    end
-    if (valid_s1) begin
-      group_s2 <= group_s1;
-      lane_s2  <= lane_s1;
-      cw_s2    <= cw_s1;
-    end
-    if (valid_s2) begin
-      group_s3 <= group_s2;
-      lane_s3  <= lane_s2;
-      cw_s3    <= cw_s2;
-    end
-  end
+  assign group_s3 = beat_s3.group;
+  assign lane_s3  = beat_s3.lane;
 
   // ---------------------------------------------------------------------------
   // Stage 4: order within the group
@@ -183,7 +166,6 @@ module hdo_metric
   logic                              valid_s4;
   group_t                            group_s4;
   lane_info_t [LANES-1:0]            lane_s4;
-  logic       [LANES-1:0][ NMAX-1:0] cw_s4;
   logic       [LANES-1:0][KEY_W-1:0] key_s4;
   logic       [LANES-1:0][KEY_W-1:0] prefix_min_s4;
   logic       [LANES-1:0][KEY_W-1:0] prefix_second_s4;
@@ -202,7 +184,6 @@ module hdo_metric
     if (valid_s3) begin
       group_s4         <= group_s3;
       lane_s4          <= lane_s3;
-      cw_s4            <= cw_s3;
       key_s4           <= key;
       prefix_min_s4    <= prefix_min;
       prefix_second_s4 <= prefix_second;
@@ -219,7 +200,7 @@ module hdo_metric
   logic [     KEY_W-1:0]            best_key;
   logic [     KEY_W-1:0]            runner_key;
   logic [ PAT_CNT_W-1:0]            best_index;
-  logic [      NMAX-1:0]            best_cw;
+  logic [    WINDOW-1:0]            best_mask;
 
   logic                             dead_before;
   logic [     KEY_W-1:0]            best_before;
@@ -289,18 +270,17 @@ module hdo_metric
   always_ff @(posedge clk) begin
     if (valid_s4 && any_new_best) begin
       best_index <= group_s4.index + PAT_CNT_W'(last_new_best);
-      best_cw    <= cw_s4[last_new_best];
+      best_mask  <= lane_s4[last_new_best].mask;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  logic                             valid_s5;
-  group_t                           group_s5;
-  lane_info_t [LANES-1:0]           lane_s5;
-  logic       [LANES-1:0][NMAX-1:0] cw_s5;
-  compare_t   [LANES-1:0]           compare_s5;
+  logic                   valid_s5;
+  group_t                 group_s5;
+  lane_info_t [LANES-1:0] lane_s5;
+  compare_t   [LANES-1:0] compare_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -314,7 +294,6 @@ module hdo_metric
     if (valid_s4) begin
       group_s5 <= group_s4;
       lane_s5  <= lane_s4;
-      cw_s5    <= cw_s4;
       for (int lane = 0; lane < LANES; lane++) begin
         compare_s5[lane].new_best <= new_best[lane];
         compare_s5[lane].metric <= key_s4[lane][METRIC_W-1:0];
@@ -328,15 +307,14 @@ module hdo_metric
   assign metric_stop_valid            = valid_s5;
   assign metric_stop_group            = group_s5;
   assign metric_stop_lane             = lane_s5;
-  assign metric_stop_cw               = cw_s5;
   assign metric_stop_compare          = compare_s5;
 
   // The running state holds the job's final values while its last beat is out
   assign metric_stop_final.valid      = !best_key[KEY_W-1];
   assign metric_stop_final.has_runner = !runner_key[KEY_W-1];
   assign metric_stop_final.index      = best_index;
+  assign metric_stop_final.mask       = best_mask;
   assign metric_stop_final.metric     = best_key[KEY_W-1] ? '0 : best_key[METRIC_W-1:0];
   assign metric_stop_final.runner     = runner_key[KEY_W-1] ? '0 : runner_key[METRIC_W-1:0];
-  assign metric_stop_final_cw         = best_cw;
 
 endmodule

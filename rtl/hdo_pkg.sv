@@ -171,6 +171,7 @@ package hdo_pkg;
 
   typedef struct packed {
     logic                valid;
+    logic [WINDOW-1:0]   mask;
     logic [WCOUNT_W-1:0] weight;
     pat_ecc_t            ecc;
   } lane_info_t;
@@ -193,6 +194,7 @@ package hdo_pkg;
     logic                 valid;
     logic                 has_runner;
     logic [PAT_CNT_W-1:0] index;
+    logic [WINDOW-1:0]    mask;
     logic [METRIC_W-1:0]  metric;
     logic [METRIC_W-1:0]  runner;
   } best_t;

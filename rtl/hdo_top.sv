@@ -126,20 +126,19 @@ module hdo_top
   logic                                                   ctrl_cand_credit;
   logic                                                   cand_ctrl_job_start;
 
-  // candidates to metric
-  logic                                                   cand_metric_valid;
-  group_t                                                 cand_metric_group;
-  lane_info_t [     LANES-1:0]                            cand_metric_lane;
-  logic       [     LANES-1:0][      NMAX-1:0]            cand_metric_cw;
+  // candidates to metric and stop
+  logic                                                   cand_all_valid;
+  group_t                                                 cand_all_group;
+  lane_info_t [     LANES-1:0]                            cand_all_lane;
+  logic       [     LANES-1:0][      NMAX-1:0]            cand_all_cw;
+  logic       [     LANES-1:0][       N_W-1:0]            cand_stop_threshold;
 
   // metric to stop
   logic                                                   metric_stop_valid;
   group_t                                                 metric_stop_group;
   lane_info_t [     LANES-1:0]                            metric_stop_lane;
-  logic       [     LANES-1:0][      NMAX-1:0]            metric_stop_cw;
   compare_t   [     LANES-1:0]                            metric_stop_compare;
   best_t                                                  metric_stop_final;
-  logic       [      NMAX-1:0]                            metric_stop_final_cw;
 
   // stop feedback and results
   logic                                                   stop_cand_halt;
@@ -271,32 +270,31 @@ module hdo_top
       .ctrl_cand_pat_ecc  (ctrl_cand_pat_ecc),
       .stop_cand_halt     (stop_cand_halt),
       .stop_cand_halt_ctx (stop_cand_halt_ctx),
-      .cand_metric_valid  (cand_metric_valid),
-      .cand_metric_group  (cand_metric_group),
-      .cand_metric_lane   (cand_metric_lane),
-      .cand_metric_cw     (cand_metric_cw)
+      .cand_all_valid     (cand_all_valid),
+      .cand_all_group     (cand_all_group),
+      .cand_all_lane      (cand_all_lane),
+      .cand_all_cw        (cand_all_cw),
+      .cand_stop_threshold(cand_stop_threshold)
   );
 
   hdo_metric #(
       .NMAX (NMAX),
       .LANES(LANES)
   ) u_metric (
-      .clk                 (clk),
-      .rst_n               (rst_n_sync),
-      .ctrl_all_flush      (ctrl_all_flush),
-      .cand_metric_valid   (cand_metric_valid),
-      .cand_metric_group   (cand_metric_group),
-      .cand_metric_lane    (cand_metric_lane),
-      .cand_metric_cw      (cand_metric_cw),
-      .ingest_all_hd       (ingest_all_hd),
-      .ingest_all_mag      (ingest_all_mag),
-      .metric_stop_valid   (metric_stop_valid),
-      .metric_stop_group   (metric_stop_group),
-      .metric_stop_lane    (metric_stop_lane),
-      .metric_stop_cw      (metric_stop_cw),
-      .metric_stop_compare (metric_stop_compare),
-      .metric_stop_final   (metric_stop_final),
-      .metric_stop_final_cw(metric_stop_final_cw)
+      .clk                (clk),
+      .rst_n              (rst_n_sync),
+      .ctrl_all_flush     (ctrl_all_flush),
+      .cand_all_valid     (cand_all_valid),
+      .cand_all_group     (cand_all_group),
+      .cand_all_lane      (cand_all_lane),
+      .cand_all_cw        (cand_all_cw),
+      .ingest_all_hd      (ingest_all_hd),
+      .ingest_all_mag     (ingest_all_mag),
+      .metric_stop_valid  (metric_stop_valid),
+      .metric_stop_group  (metric_stop_group),
+      .metric_stop_lane   (metric_stop_lane),
+      .metric_stop_compare(metric_stop_compare),
+      .metric_stop_final  (metric_stop_final)
   );
 
   hdo_stop #(
@@ -307,17 +305,22 @@ module hdo_top
       .clk                   (clk),
       .rst_n                 (rst_n_sync),
       .ctrl_all_flush        (ctrl_all_flush),
+      .cand_all_valid        (cand_all_valid),
+      .cand_all_group        (cand_all_group),
+      .cand_all_lane         (cand_all_lane),
+      .cand_all_cw           (cand_all_cw),
+      .cand_stop_threshold   (cand_stop_threshold),
       .metric_stop_valid     (metric_stop_valid),
       .metric_stop_group     (metric_stop_group),
       .metric_stop_lane      (metric_stop_lane),
-      .metric_stop_cw        (metric_stop_cw),
-      .metric_stop_compare   (metric_stop_compare),
       .metric_stop_final     (metric_stop_final),
-      .metric_stop_final_cw  (metric_stop_final_cw),
+      .metric_stop_compare   (metric_stop_compare),
       .ingest_all_hd         (ingest_all_hd),
       .ingest_all_mag        (ingest_all_mag),
       .rank_all_rank_of      (rank_all_rank_of),
       .reenc_stop_mrb        (reenc_stop_mrb),
+      .reenc_stop_window     (reenc_cand_window),
+      .reenc_stop_base       (reenc_cand_base),
       .stop_cand_halt        (stop_cand_halt),
       .stop_cand_halt_ctx    (stop_cand_halt_ctx),
       .stop_ctrl_result_valid(stop_ctrl_result_valid),

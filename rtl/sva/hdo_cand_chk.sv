@@ -30,10 +30,11 @@ module hdo_cand_chk #(
     input logic stop_cand_halt,
     input logic stop_cand_halt_ctx,
 
-    input logic                                      cand_metric_valid,
-    input hdo_pkg::group_t                           cand_metric_group,
-    input hdo_pkg::lane_info_t [LANES-1:0]           cand_metric_lane,
-    input logic                [LANES-1:0][NMAX-1:0] cand_metric_cw
+    input logic                                              cand_all_valid,
+    input hdo_pkg::group_t                                   cand_all_group,
+    input hdo_pkg::lane_info_t [LANES-1:0]                   cand_all_lane,
+    input logic                [LANES-1:0][        NMAX-1:0] cand_all_cw,
+    input logic                [LANES-1:0][hdo_pkg::N_W-1:0] cand_stop_threshold
 );
 
   import hdo_pkg::CONTEXTS;
@@ -81,12 +82,12 @@ module hdo_cand_chk #(
 
   assign accept   = reenc_cand_valid && cand_reenc_ready;
   assign grant    = cand_ctrl_pat_req && ctrl_cand_pat_gnt;
-  assign beat_ctx = cand_metric_group.token.ctx;
+  assign beat_ctx = cand_all_group.token.ctx;
 
   always_comb begin
     double_beat = 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
-      double_beat = double_beat || (cand_metric_lane[lane].valid && cand_metric_lane[lane].ecc.double);
+      double_beat = double_beat || (cand_all_lane[lane].valid && cand_all_lane[lane].ecc.double);
     end
   end
 
@@ -97,10 +98,10 @@ module hdo_cand_chk #(
     end else if (ctrl_all_flush) begin
       open_q <= '0;
     end else begin
-      if (cand_metric_valid && cand_metric_group.last) begin
+      if (cand_all_valid && cand_all_group.last) begin
         open_q[beat_ctx] <= 1'b0;
       end
-      if (cand_metric_valid && double_beat) begin
+      if (cand_all_valid && double_beat) begin
         halted_q[beat_ctx] <= 1'b1;
       end
       if (stop_cand_halt) begin
@@ -114,8 +115,8 @@ module hdo_cand_chk #(
   end
 
   always_ff @(posedge clk) begin
-    if (cand_metric_valid) begin
-      expected_q[beat_ctx] <= cand_metric_group.index + PAT_CNT_W'(LANES);
+    if (cand_all_valid) begin
+      expected_q[beat_ctx] <= cand_all_group.index + PAT_CNT_W'(LANES);
     end
     if (accept) begin
       token_q[reenc_cand_token.ctx]    <= reenc_cand_token;
@@ -142,8 +143,8 @@ module hdo_cand_chk #(
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      beat_lanes[lane] = cand_metric_lane[lane].valid;
-      full_lanes[lane] = cand_metric_group.index + PAT_CNT_W'(lane) <= budget_m1;
+      beat_lanes[lane] = cand_all_lane[lane].valid;
+      full_lanes[lane] = cand_all_group.index + PAT_CNT_W'(lane) <= budget_m1;
     end
   end
 
@@ -208,15 +209,25 @@ module hdo_cand_chk #(
   assert property (ctrl_cand_pat_valid |-> $past(grant, LATENCY));
 
   read_to_beat :
-  assert property (grant && quiet ##1 quiet [* (BEAT_DELAY - 1)] |=> cand_metric_valid);
+  assert property (grant && quiet ##1 quiet [* (BEAT_DELAY - 1)] |=> cand_all_valid);
 
   final_read_last :
   assert property (grant && quiet && (cand_ctrl_pat_addr == final_word_q) ##1
-                   quiet [* (BEAT_DELAY - 1)] |=> cand_metric_valid && cand_metric_group.last);
+                   quiet [* (BEAT_DELAY - 1)] |=> cand_all_valid && cand_all_group.last);
 
   halt_stops_issue :
   assert property (quiet && stop_cand_halt && cand_ctrl_pat_req && (stop_cand_halt_ctx == issue_ctx_q) |=>
                    !cand_ctrl_pat_req);
+
+  // A halt for another context, such as one that arrives after its job's last
+  // beat, leaves the job being issued alone. Only the job's own uncorrectable
+  // pattern, whose beat follows a cycle later, can stop it then.
+  halt_other_ignored :
+  assert property (quiet && stop_cand_halt && cand_ctrl_pat_req &&
+                   (stop_cand_halt_ctx != issue_ctx_q) &&
+                   !(grant && (cand_ctrl_pat_addr == final_word_q)) |=>
+                   cand_ctrl_pat_req ||
+                   (cand_all_valid && double_beat && (beat_ctx == issue_ctx_q)));
 
   for (genvar context_id = 0; context_id < CONTEXTS; context_id++) begin : g_halt
     localparam logic CONTEXT_BIT = 1'(context_id);
@@ -225,42 +236,47 @@ module hdo_cand_chk #(
     assert property (quiet && stop_cand_halt && cand_ctrl_pat_req &&
                      (stop_cand_halt_ctx == CONTEXT_BIT) &&
                      (issue_ctx_q == CONTEXT_BIT) |->
-                     ##[1:BEAT_DELAY] ((cand_metric_valid && cand_metric_group.last &&
+                     ##[1:BEAT_DELAY] ((cand_all_valid && cand_all_group.last &&
                                         (beat_ctx == CONTEXT_BIT)) || !quiet));
   end
 
   error_job_beat :
   assert property (accept && reenc_cand_token.cause != CAUSE_NONE ##1 quiet [* (BEAT_DELAY - 1)] |=>
-                   cand_metric_valid && cand_metric_group.last);
+                   cand_all_valid && cand_all_group.last);
 
   // ---------------------------------------------------------------------------
   // Candidate beats
   // ---------------------------------------------------------------------------
   beat_of_open_job :
-  assert property (cand_metric_valid |-> open_q[beat_ctx]);
+  assert property (cand_all_valid |-> open_q[beat_ctx]);
+
+  // A job sends exactly one last beat. The beat closes the job, and
+  // final_read_last, halt_ends and error_job_beat require it to come.
+  last_once :
+  assert property (cand_all_valid && cand_all_group.last |-> open_q[beat_ctx]);
 
   beat_token_match :
-  assert property (cand_metric_valid |-> cand_metric_group.token == beat_token);
+  assert property (cand_all_valid |-> cand_all_group.token == beat_token);
 
   beat_in_order :
-  assert property (cand_metric_valid |-> cand_metric_group.index >= expected_q[beat_ctx]);
+  assert property (cand_all_valid |-> cand_all_group.index >= expected_q[beat_ctx]);
 
   beat_group_aligned :
-  assert property (cand_metric_valid |-> cand_metric_group.index[LANE_BITS-1:0] == '0);
+  assert property (cand_all_valid |-> cand_all_group.index[LANE_BITS-1:0] == '0);
 
   lane_in_budget :
-  assert property (cand_metric_valid |-> (beat_lanes & ~full_lanes) == '0);
+  assert property (cand_all_valid |-> (beat_lanes & ~full_lanes) == '0);
 
   error_job_empty :
-  assert property (cand_metric_valid && beat_token.cause != CAUSE_NONE |->
-                   cand_metric_group.last && beat_lanes == '0);
+  assert property (cand_all_valid && beat_token.cause != CAUSE_NONE |->
+                   cand_all_group.last && beat_lanes == '0);
 
   // A job that was neither halted nor hit an uncorrectable pattern sends every
   // group once, with last on the final one.
   complete_group :
-  assert property (cand_metric_valid && beat_token.cause == CAUSE_NONE && !halted_q[beat_ctx] |->
-                   cand_metric_group.index == expected_q[beat_ctx] && beat_lanes == full_lanes &&
-                   cand_metric_group.last == ((cand_metric_group.index >> LANE_BITS) ==
+  assert property (cand_all_valid && beat_token.cause == CAUSE_NONE && !halted_q[beat_ctx] |->
+                   cand_all_group.index == expected_q[beat_ctx] && beat_lanes == full_lanes &&
+                   cand_all_group.last == ((cand_all_group.index >> LANE_BITS) ==
                                               (budget_m1 >> LANE_BITS)));
 
   // ---------------------------------------------------------------------------
@@ -274,6 +290,9 @@ module hdo_cand_chk #(
   hdo_pkg::pat_ecc_t [LANES-1:0]                          ecc_d2;
   logic              [LANES-1:0][               NMAX-1:0] expect_cw;
   logic              [LANES-1:0][  hdo_pkg::WCOUNT_W-1:0] expect_weight;
+  logic              [LANES-1:0][             WINDOW-1:0] expect_mask;
+  logic              [LANES-1:0][                   31:0] expect_tail;
+  logic              [LANES-1:0][                   31:0] expect_threshold;
   logic              [LANES-1:0]                          lane_ok;
 
   always_ff @(posedge clk) begin
@@ -287,21 +306,30 @@ module hdo_cand_chk #(
     for (int lane = 0; lane < LANES; lane++) begin
       expect_cw[lane]     = reenc_cand_base[beat_ctx];
       expect_weight[lane] = '0;
+      expect_mask[lane]   = '0;
       for (int row = 0; row < WINDOW; row++) begin
         if (data_d2[lane][row] && row < int'(beat_token.desc.slot_param.k)) begin
-          expect_cw[lane]     = expect_cw[lane] ^ reenc_cand_window[beat_ctx][row];
-          expect_weight[lane] = expect_weight[lane] + 1'b1;
+          expect_cw[lane]        = expect_cw[lane] ^ reenc_cand_window[beat_ctx][row];
+          expect_weight[lane]    = expect_weight[lane] + 1'b1;
+          expect_mask[lane][row] = 1'b1;
         end
       end
-      lane_ok[lane] = !cand_metric_lane[lane].valid ||
-                      (cand_metric_cw[lane] == expect_cw[lane] &&
-                       cand_metric_lane[lane].weight == expect_weight[lane] &&
-                       cand_metric_lane[lane].ecc == ecc_d2[lane]);
+      expect_tail[lane] = 0;
+      if (int'(beat_token.desc.slot_param.d) > int'(expect_weight[lane])) begin
+        expect_tail[lane] = int'(beat_token.desc.slot_param.d) - int'(expect_weight[lane]);
+      end
+      expect_threshold[lane] = int'(beat_token.desc.slot_param.n) - int'(expect_tail[lane]);
+      lane_ok[lane] = !cand_all_lane[lane].valid ||
+                      (cand_all_cw[lane] == expect_cw[lane] &&
+                       cand_all_lane[lane].mask == expect_mask[lane] &&
+                       cand_stop_threshold[lane] == hdo_pkg::N_W'(expect_threshold[lane]) &&
+                       cand_all_lane[lane].weight == expect_weight[lane] &&
+                       cand_all_lane[lane].ecc == ecc_d2[lane]);
     end
   end
 
   lane_candidate :
-  assert property (cand_metric_valid |-> &lane_ok);
+  assert property (cand_all_valid |-> &lane_ok);
 
   // ---------------------------------------------------------------------------
   // Coverage
@@ -311,7 +339,7 @@ module hdo_cand_chk #(
   cover_halt :
   cover property (stop_cand_halt && cand_ctrl_pat_req && (stop_cand_halt_ctx == issue_ctx_q));
   cover_double :
-  cover property (cand_metric_valid && double_beat);
+  cover property (cand_all_valid && double_beat);
   cover_error_job :
   cover property (accept && reenc_cand_token.cause != CAUSE_NONE);
   cover_single_pattern :
@@ -319,7 +347,7 @@ module hdo_cand_chk #(
   cover_close_jobs :
   cover property (cand_ctrl_pat_req ##1 accept);
   cover_overlap :
-  cover property (cand_metric_valid && cand_ctrl_pat_req && (beat_ctx != issue_ctx_q));
+  cover property (cand_all_valid && cand_ctrl_pat_req && (beat_ctx != issue_ctx_q));
 
 endmodule
 
@@ -347,8 +375,9 @@ bind hdo_cand hdo_cand_chk #(
     .ctrl_cand_pat_ecc  (ctrl_cand_pat_ecc),
     .stop_cand_halt     (stop_cand_halt),
     .stop_cand_halt_ctx (stop_cand_halt_ctx),
-    .cand_metric_valid  (cand_metric_valid),
-    .cand_metric_group  (cand_metric_group),
-    .cand_metric_lane   (cand_metric_lane),
-    .cand_metric_cw     (cand_metric_cw)
+    .cand_all_valid     (cand_all_valid),
+    .cand_all_group     (cand_all_group),
+    .cand_all_lane      (cand_all_lane),
+    .cand_all_cw        (cand_all_cw),
+    .cand_stop_threshold(cand_stop_threshold)
 );

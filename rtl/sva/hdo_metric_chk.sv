@@ -5,25 +5,21 @@
 module hdo_metric_chk
   import hdo_pkg::*;
 #(
-    parameter int NMAX  = hdo_pkg::NMAX,
     parameter int LANES = hdo_pkg::LANES
 ) (
     input logic clk,
     input logic rst_n,
     input logic ctrl_all_flush,
 
-    input logic                             cand_metric_valid,
-    input group_t                           cand_metric_group,
-    input lane_info_t [LANES-1:0]           cand_metric_lane,
-    input logic       [LANES-1:0][NMAX-1:0] cand_metric_cw,
+    input logic                   cand_all_valid,
+    input group_t                 cand_all_group,
+    input lane_info_t [LANES-1:0] cand_all_lane,
 
-    input logic                             metric_stop_valid,
-    input group_t                           metric_stop_group,
-    input lane_info_t [LANES-1:0]           metric_stop_lane,
-    input logic       [LANES-1:0][NMAX-1:0] metric_stop_cw,
-    input compare_t   [LANES-1:0]           metric_stop_compare,
-    input best_t                            metric_stop_final,
-    input logic       [ NMAX-1:0]           metric_stop_final_cw
+    input logic                   metric_stop_valid,
+    input group_t                 metric_stop_group,
+    input lane_info_t [LANES-1:0] metric_stop_lane,
+    input compare_t   [LANES-1:0] metric_stop_compare,
+    input best_t                  metric_stop_final
 );
 
   localparam int LATENCY = 5;
@@ -40,7 +36,7 @@ module hdo_metric_chk
   always_comb begin
     in_any_lane = 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
-      in_any_lane = in_any_lane || cand_metric_lane[lane].valid;
+      in_any_lane = in_any_lane || cand_all_lane[lane].valid;
     end
   end
 
@@ -53,51 +49,49 @@ module hdo_metric_chk
     end else if (ctrl_all_flush) begin
       in_job        <= 1'b0;
       in_seen_lanes <= 1'b0;
-    end else if (cand_metric_valid) begin
-      in_job <= !cand_metric_group.last;
-      in_ctx <= cand_metric_group.token.ctx;
-      if (cand_metric_group.last) begin
+    end else if (cand_all_valid) begin
+      in_job <= !cand_all_group.last;
+      in_ctx <= cand_all_group.token.ctx;
+      if (cand_all_group.last) begin
         in_seen_lanes <= 1'b0;
       end else if (in_any_lane) begin
         in_seen_lanes <= 1'b1;
-        in_last_index <= cand_metric_group.index;
+        in_last_index <= cand_all_group.index;
       end
     end
   end
 
   // Beats of one job are contiguous
   assert property (@(posedge clk) disable iff (!rst_n)
-      cand_metric_valid && in_job && !ctrl_all_flush |-> cand_metric_group.token.ctx == in_ctx)
+      cand_all_valid && in_job && !ctrl_all_flush |-> cand_all_group.token.ctx == in_ctx)
   else $error("metric: beat of another context inside a job");
 
   // Groups of a job arrive in pattern order
   assert property (@(posedge clk) disable iff (!rst_n)
-      cand_metric_valid && in_job && in_seen_lanes && in_any_lane && !ctrl_all_flush
-      |-> cand_metric_group.index > in_last_index)
+      cand_all_valid && in_job && in_seen_lanes && in_any_lane && !ctrl_all_flush
+      |-> cand_all_group.index > in_last_index)
   else $error("metric: groups out of pattern order");
 
   // ---------------------------------------------------------------------------
   // Latency and alignment
   // ---------------------------------------------------------------------------
   assert property (@(posedge clk) disable iff (!rst_n)
-      (cand_metric_valid && !ctrl_all_flush) ##1 (!ctrl_all_flush) [* LATENCY - 1]
+      (cand_all_valid && !ctrl_all_flush) ##1 (!ctrl_all_flush) [* LATENCY - 1]
       |=> metric_stop_valid)
   else $error("metric: beat lost");
 
   assert property (@(posedge clk) disable iff (!rst_n) metric_stop_valid |-> $past(
-      cand_metric_valid, LATENCY
+      cand_all_valid, LATENCY
   ))
   else $error("metric: beat from nowhere");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       metric_stop_valid |-> metric_stop_group == $past(
-      cand_metric_group, LATENCY
+      cand_all_group, LATENCY
   ) && metric_stop_lane == $past(
-      cand_metric_lane, LATENCY
-  ) && metric_stop_cw == $past(
-      cand_metric_cw, LATENCY
+      cand_all_lane, LATENCY
   ))
-  else $error("metric: group, lanes or codewords misaligned");
+  else $error("metric: group or lanes misaligned");
 
   // ---------------------------------------------------------------------------
   // Compare results
@@ -182,34 +176,30 @@ module hdo_metric_chk
   else $error("metric: runner-up without a best");
 
   // The state shown with a beat already includes it
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_best_cw
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_best_mask
     assert property (@(posedge clk) disable iff (!rst_n)
         metric_stop_valid && out_last_new_best[lane]
         |-> metric_stop_final.valid
             && metric_stop_final.metric == metric_stop_compare[lane].metric
             && metric_stop_final.index == metric_stop_group.index + PAT_CNT_W'(lane)
-            && metric_stop_final_cw == metric_stop_cw[lane])
+            && metric_stop_final.mask == metric_stop_lane[lane].mask)
     else $error("metric: best not kept");
   end
 
 endmodule
 
 bind hdo_metric hdo_metric_chk #(
-    .NMAX (NMAX),
     .LANES(LANES)
 ) u_metric_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .ctrl_all_flush      (ctrl_all_flush),
-    .cand_metric_valid   (cand_metric_valid),
-    .cand_metric_group   (cand_metric_group),
-    .cand_metric_lane    (cand_metric_lane),
-    .cand_metric_cw      (cand_metric_cw),
-    .metric_stop_valid   (metric_stop_valid),
-    .metric_stop_group   (metric_stop_group),
-    .metric_stop_lane    (metric_stop_lane),
-    .metric_stop_cw      (metric_stop_cw),
-    .metric_stop_compare (metric_stop_compare),
-    .metric_stop_final   (metric_stop_final),
-    .metric_stop_final_cw(metric_stop_final_cw)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ctrl_all_flush     (ctrl_all_flush),
+    .cand_all_valid     (cand_all_valid),
+    .cand_all_group     (cand_all_group),
+    .cand_all_lane      (cand_all_lane),
+    .metric_stop_valid  (metric_stop_valid),
+    .metric_stop_group  (metric_stop_group),
+    .metric_stop_lane   (metric_stop_lane),
+    .metric_stop_compare(metric_stop_compare),
+    .metric_stop_final  (metric_stop_final)
 );

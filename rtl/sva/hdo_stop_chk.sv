@@ -16,6 +16,10 @@ module hdo_stop_chk
     input group_t                 metric_stop_group,
     input lane_info_t [LANES-1:0] metric_stop_lane,
     input logic                   metric_stop_final_valid,
+    input logic                   terms_valid,
+
+    input logic [CONTEXTS-1:0][NMAX-1:0]            ingest_all_hd,
+    input logic [CONTEXTS-1:0][NMAX-1:0][MAG_W-1:0] ingest_all_mag,
 
     input logic                   stop_cand_halt,
     input logic                   stop_cand_halt_ctx,
@@ -25,8 +29,8 @@ module hdo_stop_chk
     input ecc_event_t [LANES-1:0] stop_ctrl_ecc
 );
 
-  // Cycles from a beat at the input to its verdict at the outputs
-  localparam int LATENCY = 5;
+  // Cycles from a compare record at the input to its result at the outputs
+  localparam int LATENCY = 3;
   localparam int COUNT_W = 16;
   localparam int QUEUE_DEPTH = 4;
   localparam int QUEUE_INDEX_W = 2;
@@ -118,6 +122,10 @@ module hdo_stop_chk
   // ---------------------------------------------------------------------------
   // Input stream
   // ---------------------------------------------------------------------------
+  // Terms formed from the candidate beat meet the compare record of that beat
+  assert property (@(posedge clk) disable iff (!rst_n) terms_valid == metric_stop_valid)
+  else $error("stop: terms and compare records out of step");
+
   assert property (@(posedge clk) disable iff (!rst_n)
       metric_stop_valid && !in_first && !ctrl_all_flush
       |-> metric_stop_group.token.ctx == in_ctx)
@@ -195,19 +203,44 @@ module hdo_stop_chk
       stop_ctrl_result_valid && stop_ctrl_result.no_runner |-> stop_ctrl_result.margin == '0)
   else $error("stop: margin without a runner-up");
 
+  // The rebuilt codeword scores the metric of its result. The symbol banks of
+  // the context hold until the result is committed, which is this cycle.
+  logic                result_ctx;
+  logic [METRIC_W-1:0] result_lambda;
+
+  assign result_ctx = stop_ctrl_result.token.ctx;
+
+  always_comb begin
+    result_lambda = '0;
+    for (int pos = 0; pos < NMAX; pos++) begin
+      if (N_W'(pos) < stop_ctrl_result.token.desc.slot_param.n &&
+          stop_ctrl_result_cw[pos] != ingest_all_hd[result_ctx][pos]) begin
+        result_lambda = result_lambda + METRIC_W'(ingest_all_mag[result_ctx][pos]);
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stop_ctrl_result_valid && stop_ctrl_result.token.cause == CAUSE_NONE
+      |-> result_lambda == stop_ctrl_result.metric)
+  else $error("stop: rebuilt codeword does not score the result metric");
+
   // ---------------------------------------------------------------------------
   // Halt
   // ---------------------------------------------------------------------------
-  // A halt names the job whose early result leaves in the same cycle
+  // A halt names the job whose early result leaves in the next cycle, unless a
+  // flush drops it from the rebuild stage
   assert property (@(posedge clk) disable iff (!rst_n)
-      stop_cand_halt
-      |-> stop_ctrl_result_valid && stop_ctrl_result.token.ctx == stop_cand_halt_ctx
-          && (stop_ctrl_result.stop_fired
-              || stop_ctrl_result.token.cause == CAUSE_PATTERN_MEM))
+      stop_cand_halt && !ctrl_all_flush
+      |=> stop_ctrl_result_valid && stop_ctrl_result.token.ctx == $past(
+      stop_cand_halt_ctx
+  ) && (stop_ctrl_result.stop_fired || stop_ctrl_result.token.cause == CAUSE_PATTERN_MEM))
   else $error("stop: halt without an early end");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      stop_ctrl_result_valid && stop_ctrl_result.stop_fired |-> stop_cand_halt)
+      stop_ctrl_result_valid && stop_ctrl_result.stop_fired |-> $past(
+      stop_cand_halt
+  ))
   else $error("stop: certified job not halted");
 
   // ---------------------------------------------------------------------------
@@ -268,6 +301,9 @@ bind hdo_stop hdo_stop_chk #(
     .metric_stop_group      (metric_stop_group),
     .metric_stop_lane       (metric_stop_lane),
     .metric_stop_final_valid(metric_stop_final.valid),
+    .terms_valid            (terms_valid_s5),
+    .ingest_all_hd          (ingest_all_hd),
+    .ingest_all_mag         (ingest_all_mag),
     .stop_cand_halt         (stop_cand_halt),
     .stop_cand_halt_ctx     (stop_cand_halt_ctx),
     .stop_ctrl_result_valid (stop_ctrl_result_valid),
