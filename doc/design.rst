@@ -86,12 +86,16 @@ request returns the four corrected patterns and their ECC flags with
 
 hdo_cand sends one beat per group of four patterns, tagged with the token and
 the pattern number of lane 0, and a beat with ``last`` set ends every job. A
-job that carries an error produces only that last beat. Each valid lane
-carries its 24-bit mask (bits at and above W already cleared), its weight w,
-its ECC flags and its candidate codeword. ``stop_cand_halt`` names a context
-whose search has ended (certified or uncorrectable pattern). hdo_cand then
-stops issuing for it and sends its last beat. Beats of a halted job that are
-already in flight are ignored downstream.
+job that carries an error produces only that last beat. Each valid lane carries
+its 24-bit mask (bits at and above W already cleared), its weight w, its ECC
+flags and its candidate codeword. Beside the beat, hdo_stop alone gets the
+first rank of each lane's tail T, n − max(d − w, 0), which hdo_cand forms from
+the weight in its last stage. ``stop_cand_halt`` names a context whose search
+has ended (certified or uncorrectable pattern). hdo_cand then stops issuing for
+it and sends its last beat. hdo_cand acts on a halt only while it is issuing
+the named context, so a halt that arrives after the job's last beat has left is
+ignored, and every job sends exactly one last beat. Beats of a halted job that
+are already in flight are ignored downstream.
 
 The candidate codeword is read only by the first stage of hdo_metric and of
 hdo_stop, which both take the beat from hdo_cand in the same cycle. From there
@@ -110,18 +114,28 @@ outside the MRB and outside T where the codeword differs from hd and m > 0)
 and the tail sum (the sum of f over T where the codeword agrees with hd), with
 T taken from the lane's own weight. Whether a lane will be a new best is not
 known yet, so the terms are formed for every valid lane and delayed to meet the
-lane's compare record from hdo_metric. hdo_stop then tests every new best in
-pattern order, filters ECC events by the rule of the interface specification
-(section 9.2), and emits exactly one result per job in order.
+lane's compare record from hdo_metric. The position test and the GMD room
+M − A·(n − d) travel beside the tail trees in a delay line (hdo_delay), and a
+second delay of one stage holds the full term record while it waits. hdo_stop
+then tests every new best in pattern order, filters ECC events by the rule of
+the interface specification (section 9.2), and emits exactly one result per
+job in order.
 
 The result carries the mask of its pattern, and its codeword is rebuilt once,
 in the last stage of hdo_stop, as the base codeword of the job's context XORed
-with the window rows of that context named by the mask. The rebuild has its
-own read port on the window and base banks, so it never waits for hdo_cand,
-and it uses only mask bits below W. Both banks of a context stay unchanged
-until the job's result is committed, because the next job of that context is
-admitted only after the commit (section 2.2). A flush drops a result that is
-still in the rebuild stage, like every other beat in flight.
+with the window rows of that context named by the mask. The rebuild uses the
+codeword module of the lanes of hdo_cand (hdo_cand_codeword) with its own read
+port on the window and base banks, so it never waits for hdo_cand, and it uses
+only mask bits below W. Both banks of a context stay unchanged until the
+job's result is committed, because the next job of that context is admitted
+only after the commit (section 2.2). Only a decoded result is rebuilt. A
+result with an error cause, a pattern-memory error included, leaves with an
+all-zero codeword, because the base bank of a failed job is not cleared.
+
+The halt leaves in the cycle after the verdict, one cycle before its result.
+The ECC events committed with the verdict pass the rebuild stage beside the
+result, so they leave together, and a flush in that stage drops both, like
+every other beat in flight.
 
 The timing of one beat through both units, counted from the cycle in which it
 leaves hdo_cand, is given in the following table.
@@ -129,17 +143,19 @@ leaves hdo_cand, is given in the following table.
 =====  ============================================  ==========================================
 Cycle  hdo_metric                                    hdo_stop
 =====  ============================================  ==========================================
-1      Mask and first adder stage of λ               Bank read (hd, f, rank, MRB), T threshold
-                                                     per lane from w
-2      Second adder stage                            Position test, first adder stage of tail
-                                                     sum
+1      Mask and first adder stage of λ               Bank read (hd, f, rank, MRB), tail
+                                                     membership, position test in groups of
+                                                     eight positions
+2      Second adder stage                            Position test completed, first adder
+                                                     stage of tail sum
 3      Third adder stage, λ per lane                 Second adder stage
 4      Order within the group                        Third adder stage, tail sum per lane
 5      Running best, compare record out              Terms wait for the compare record
 6                                                    BGWG and GMD test per lane
 7                                                    First ending lane, verdict, halt, ECC
                                                      commit, result fields
-8                                                    Codeword rebuild, result out
+8                                                    Codeword rebuild, result and ECC events
+                                                     out
 =====  ============================================  ==========================================
 
 2.6 Flush
