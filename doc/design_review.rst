@@ -142,3 +142,110 @@ specification.
      - Medium
      - Events are committed for patterns 0 to s inclusive when s is certified.
      - ``fault_commit``
+
+3 Closure review
+================
+
+3.1 GMD scale and result rebuild
+--------------------------------
+
+Two changes were checked against the requirements and the plan before their
+RTL was written: the GMD test on a scale below 31 and the removal of the
+candidate codewords from the metric and stop pipelines. The GMD bound holds
+with the frame's largest magnitude A, because corr(c) + corr(c′) ≤ 2A(n − d)
+for any two codewords. The window bank of a context is not rewritten before
+its job's result is committed, because the next job in that context is
+admitted only after that commit. The findings are listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R11
+     - (15,7,5) with every m = 31, so M = 465 and A(n − d) = 310. Pattern 0
+       disagrees on all eight non-MRB positions, λ = 248, and M − 2λ = −31
+       wraps in 12 bits to 4,065, so the frame is falsely certified.
+     - Low
+     - The test is A·(n − d) + 2λ < M on 14-bit values.
+     - ``gmd_pad_lane``, ``gmd_scale``; model test of the rule
+   * - R12
+     - A rebuild queued behind the next job's pattern issue waits up to 273
+       cycles, which breaks the latency limit, and a Golay job in a context
+       last used by (128,64) XORs in window rows 12 to 23 if mask bits at or
+       above W are used.
+     - Low
+     - The rebuild has its own read of the window bank and ignores mask bits
+       at or above W.
+     - ``accept_ebch128_full_*`` latency, ``corner_mixed_codes``
+
+3.2 Metric and stop boundary
+----------------------------
+
+The new boundary between the metric and stop units was reviewed from the
+requirements and the microarchitecture document alone, with concrete cases: a
+new best and a certification in one group, a later new best in the certifying
+group, a stop in the last group, a budget of one, stopping off, an
+uncorrectable pattern in mid-search, an abort in mid-group, and two contexts
+interleaved with the result FIFO full. The faults it showed in the document
+are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - Budget of one, certified at pattern 0. The halt for context 0 reaches
+       candidate generation while it issues the next job of context 1. A
+       second last beat for context 0 would end that job's compare state and
+       give a result with no FIFO place, and a halt kept per context would cut
+       the next job of context 0.
+     - High
+     - A halt is acted on only while the named context's job is issued, and
+       the stop unit ignores every beat from the ending lane through the
+       job's own last beat. Checkers assert one last beat and one result per
+       job.
+     - ``halt_last_beat``, ``corner_ebch128_budget1``,
+       ``corner_ebch128_late_stop``
+   * - B2
+     - A job error or an uncorrectable pattern after a decoded job of the
+       same context. The rebuild XORs the stale best mask into the non-zero
+       base codeword and sends another frame's message with error status.
+     - Medium
+     - A result with an error cause is not rebuilt and carries an all-zero
+       codeword.
+     - ``error_same_context``, ``fault_double``, ``error_mix``
+   * - B3
+     - GMD on (15,7,5) with ±31 in the pad lane and every real magnitude 10.
+       Taking A over the pad gives A(n − d) = 310 and misses a certification
+       that the rule gives.
+     - Medium
+     - A and M are taken over the clipped magnitudes below n, the values that
+       the symbol bank holds, and the compare has 14 bits.
+     - ``gmd_pad_lane``
+   * - B4
+     - A certifying pattern with a corrected error, and a flush in the cycle
+       after the verdict. The event is logged while the job is returned as
+       aborted, and a flush one cycle earlier logs nothing.
+     - Low
+     - ECC events leave the stop unit through the rebuild stage together with
+       the result, and a flush drops both.
+     - ``abort_ecc_commit``
+   * - B5
+     - The position test and the tail sum start a cycle after the bank read,
+       so 512 bits per beat must be held in that stage, which the flop budget
+       left out.
+     - Low
+     - The difference vector of each lane is registered in the first stage
+       and counted in the flop figures.
+     - ``make synth`` flop count
