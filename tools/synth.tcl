@@ -44,6 +44,12 @@ set defines    [setting HDO_SYN_DEFINES]
 set reset      [setting HDO_SYN_RESET]
 set threads    [setting HDO_SYN_THREADS]
 
+# Inner stages guide the equivalence checker and leave the netlist unchanged
+set stages_dir ""
+if {[info exists env(HDO_SYN_STAGES)]} {
+  set stages_dir $env(HDO_SYN_STAGES)
+}
+
 file mkdir $out_dir
 set_thread_count $threads
 
@@ -73,7 +79,11 @@ read_sdc $sdc
 # -----------------------------------------------------------------------------
 # Build and reports
 # -----------------------------------------------------------------------------
-synthesize
+if {$stages_dir eq ""} {
+  synthesize
+} else {
+  synthesize -stages $stages_dir
+}
 
 report_results > $out_dir/results.txt
 report_checks -path_count 4 > $out_dir/paths.txt

@@ -3,7 +3,7 @@
 # =============================================================================
 
 # Commands that make check-tools looks for
-TOOL_COMMANDS := poppy gatesyn
+TOOL_COMMANDS := poppy gatesyn eqcheck
 
 # -----------------------------------------------------------------------------
 # Simulator
@@ -16,6 +16,11 @@ SIM_FLAGS := --threads 1 --build-threads 1
 #   $(call sim_run,FILELIST,TOP,DUT_MODULE,EXTRA_ARGS)
 sim_run = $(SIM_CMD) $(SIM_FLAGS) -f $(1) --top $(2) --seed $(SEED) \
   --two-state=random:$(SEED) --two-state-module $(3) $(4)
+
+# Four-state run of a netlist from X, with the timing of the cell models off
+#   $(call gate_sim_run,FILELIST,NETLIST,TOP,CELL_MODELS,EXTRA_ARGS)
+gate_sim_run = $(SIM_CMD) $(SIM_FLAGS) -nospecify -f $(1) $(2) $(addprefix -v ,$(4)) \
+  --top $(3) --seed $(SEED) $(5)
 
 # Compile a testbench without running it
 #   $(call sim_compile,FILELIST,TOP)
@@ -38,3 +43,13 @@ elab_run = $(SYN_CMD) --run-record $(1) lint --top $(2) --rules chip \
 # Synthesis by script, with the settings passed in the environment.
 #   $(call syn_run,RECORD)
 syn_run = $(SYN_CMD) --run-record $(1) $(SYN_SCRIPT)
+
+# -----------------------------------------------------------------------------
+# Equivalence
+# -----------------------------------------------------------------------------
+# Reference from the RTL, then the proof of the netlist against it, guided by
+# the stages of its synthesis. Only a proof passes.
+#   $(call eq_run,DIR,TOP,FILELIST,DEFINES,LIBS,NETLIST,STAGES,IGNORED_CELLS,SECONDS)
+eq_run = python3 tools/equiv_run.py --dir $(1) --top $(2) --file-list $(3) \
+  $(addprefix --define ,$(4)) $(addprefix --lib ,$(5)) --netlist $(6) --hints $(7) \
+  --clock clk $(addprefix --ignore-cell ,$(8)) --timeout $(9) --threads $(SYN_THREADS)

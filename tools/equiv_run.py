@@ -1,0 +1,171 @@
+#!/usr/bin/env python3
+# =============================================================================
+# equiv_run.py : equivalence proof of a netlist against the RTL
+# =============================================================================
+
+import argparse
+import json
+import os
+import shutil
+import subprocess
+import sys
+
+# Findings of the reference under which an x of the RTL may take any value
+DONT_CARE_KINDS = {"x", "undriven", "full_case", "parallel_case"}
+REFUSED_KINDS = {"stop", "latch", "z"}
+PASS_VERDICT = "EQUIVALENT"
+
+
+class RunError(Exception):
+    pass
+
+
+def run_logged(command, log_path, cwd=None, timeout=None):
+    with open(log_path, "w") as log:
+        try:
+            result = subprocess.run(
+                command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT, timeout=timeout
+            )
+        except subprocess.TimeoutExpired:
+            return None
+    return result.returncode
+
+
+def write_reference(args, inputs):
+    reference = os.path.join(inputs, "ref.v")
+    findings = os.path.join(inputs, "ref.findings")
+    command = ["gatesyn", "ref", "--top", args.top, "-o", reference, "--findings", findings]
+    for lib in args.lib:
+        command += ["--lib", lib]
+    for define in args.define:
+        command += ["-D", define]
+    command += ["-f", args.file_list]
+    rc = run_logged(command, os.path.join(args.dir, "ref.log"))
+    if rc != 0:
+        raise RunError(f"reference not written, exit code {rc}, see {args.dir}/ref.log")
+
+    kinds = {}
+    with open(findings) as handle:
+        for line in handle:
+            words = line.split()
+            if words:
+                kinds.setdefault(words[0], []).append(" ".join(words[1:]))
+    refused = sorted(REFUSED_KINDS & kinds.keys())
+    if refused:
+        details = "; ".join(f"{kind}: {', '.join(kinds[kind][:4])}" for kind in refused)
+        raise RunError(f"reference findings that the proof cannot take: {details}")
+    return reference, sorted(DONT_CARE_KINDS & kinds.keys()), kinds
+
+
+def stage_inputs(args, inputs):
+    """The checker takes no link and no input in its own folder."""
+    netlist = os.path.join(inputs, "netlist.v")
+    shutil.copyfile(args.netlist, netlist)
+    hints = os.path.join(inputs, "stages")
+    try:
+        shutil.copytree(args.hints, hints, copy_function=os.link)
+    except OSError:
+        shutil.rmtree(hints, ignore_errors=True)
+        shutil.copytree(args.hints, hints)
+    return netlist, hints
+
+
+def quoted(items):
+    return "[" + ", ".join(f"'{item}'" for item in items) + "]"
+
+
+def write_job(args, work, dont_care):
+    boxes = "inputs/ref.v.boxes"
+    lines = [
+        f"input_paths:",
+        f"  - ['inputs/ref.v', '{boxes}']",
+        f"  - ['inputs/netlist.v', '{boxes}']",
+        f"verilog_design1_top: '{args.top}'",
+        f"verilog_design2_top: '{args.top}'",
+        f"liberty_files: {quoted(os.path.abspath(lib) for lib in args.lib)}",
+        f"mode: replace",
+        f"golden_x: {'dont_care' if dont_care else 'free'}",
+        f"coarse_cells: true",
+        f"clock: {quoted(args.clock)}",
+        f"hints: ['inputs/stages']",
+        f"report_json: 'report.json'",
+        f"log_file: 'eqcheck.log'",
+        f"threads: {args.threads}",
+        f"budget_wall_s: {args.timeout}",
+    ]
+    if args.ignore_cell:
+        lines.append(f"ignored_cells: {quoted(args.ignore_cell)}")
+    path = os.path.join(work, "job.yaml")
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return path
+
+
+def read_report(path):
+    try:
+        with open(path) as handle:
+            return json.load(handle)
+    except (OSError, ValueError) as error:
+        raise RunError(f"report unreadable: {error}")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--dir", required=True)
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--file-list", required=True)
+    parser.add_argument("--define", action="append", default=[])
+    parser.add_argument("--lib", action="append", default=[])
+    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--hints", required=True)
+    parser.add_argument("--clock", action="append", default=[])
+    parser.add_argument("--ignore-cell", action="append", default=[])
+    parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--threads", type=int, default=2)
+    args = parser.parse_args()
+
+    work = os.path.realpath(args.dir)
+    inputs = os.path.join(work, "inputs")
+    os.makedirs(inputs, exist_ok=True)
+    name = f"equiv {args.top}"
+
+    try:
+        reference, dont_care, kinds = write_reference(args, inputs)
+        stage_inputs(args, inputs)
+        job = write_job(args, work, dont_care)
+        rc = run_logged(
+            ["eqcheck", "--config", job],
+            os.path.join(work, "eqcheck.out"),
+            cwd=work,
+            timeout=args.timeout + 120,
+        )
+        if rc is None:
+            raise RunError(f"no answer within {args.timeout} s")
+        report = read_report(os.path.join(work, "report.json"))
+    except (OSError, RunError) as error:
+        print(f"{name}: FAIL: {error}")
+        return 1
+
+    verdict = report.get("verdict")
+    compared = report.get("comparison", {}).get("compare_points_compared")
+    wall = report.get("resources", {}).get("wall_s")
+    print(f"netlist      {args.netlist}")
+    print(f"golden_x     {'dont_care, for findings ' + ', '.join(dont_care) if dont_care else 'free'}")
+    print(f"claim        {report.get('claim')}")
+    print(f"compared     {compared} points in {wall} s")
+
+    if rc == 0 and report.get("exit_code") == 0 and verdict == PASS_VERDICT:
+        print(f"{name}: PASS")
+        return 0
+    reasons = "; ".join(
+        f"{reason.get('code')}: {reason.get('detail')}" for reason in report.get("reasons", [])
+    )
+    print(f"{name}: FAIL: exit code {rc}, verdict {verdict}, {reasons or 'no reason given'}")
+    differences = report.get("comparison", {}).get("differences", [])
+    for difference in differences[:8]:
+        print(f"  {difference}")
+    return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
