@@ -41,7 +41,7 @@ CASES        := $(filter-out $(ACCEPT_ONLY),$(ALL_CASES))
 .SECONDARY:
 
 .PHONY: help check-tools lint elab test test-verilator test-run sim-build coverage \
-        accept accept-ml sizing formal synth cases mutants mutants-dry clean
+        accept accept-ml sizing formal synth equiv gate-test cases mutants mutants-dry clean
 
 help:
 	@echo "make check-tools      look for the tools on PATH"
@@ -55,6 +55,8 @@ help:
 	@echo "make coverage         line, branch and cover point coverage (Verilator)"
 	@echo "make formal           formal proofs"
 	@echo "make synth [TOP=m]    synthesis at 600 MHz, slow corner"
+	@echo "make equiv            equivalence of the netlist and the RTL"
+	@echo "make gate-test        netlist tests in the simulator, from X"
 	@echo "make cases            regenerate the top-level cases from the model"
 	@echo "make mutants          run the mutant table"
 
@@ -326,8 +328,68 @@ synth:
 	HDO_SYN_DEFINES="$(SYN_DEFINES)" \
 	HDO_SYN_RESET=$(SYN_RESET) \
 	HDO_SYN_THREADS=$(SYN_THREADS) \
+	HDO_SYN_STAGES=$(SYN_DIR)/stages \
 	$(call syn_run,$(SYN_DIR)/record.json) > $(SYN_DIR)/synth.log 2>&1 || rc=$$?; \
 	$(SYN_SUMMARY) --dir $(SYN_DIR) --record $(SYN_DIR)/record.json --exit-code $$rc
+
+# -----------------------------------------------------------------------------
+# Netlist checks
+# -----------------------------------------------------------------------------
+# Both read the full-size netlist of make synth. make pnr points EQUIV_NETLIST
+# at the routed netlist, and the stages of the same synthesis guide the proof.
+NETLIST_DIR      := $(BUILD)/synth/hdo_top
+EQUIV_DIR        := $(BUILD)/equiv
+EQUIV_NETLIST    ?= $(NETLIST_DIR)/hdo_top.v
+EQUIV_STAGES     ?= $(NETLIST_DIR)/stages
+EQUIV_TIMEOUT    ?= 3600
+GATE_DIR         := $(BUILD)/gate
+GATE_NETLIST     ?= $(NETLIST_DIR)/hdo_top.v
+GATE_LIST        := dv/gate/gate.f
+GATE_CASE        ?= golay_bgwg
+GATE_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v))
+
+# Layout adds cells with no logic, which the proof leaves out
+PHYSICAL_CELLS := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R \
+                  DECAPx1_ASAP7_75t_R DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R \
+                  DECAPx6_ASAP7_75t_R DECAPx10_ASAP7_75t_R
+
+equiv:
+	@rm -rf $(EQUIV_DIR)
+	@mkdir -p $(EQUIV_DIR)
+	@for input in $(EQUIV_NETLIST) $(EQUIV_STAGES); do \
+	  if [ ! -e $$input ]; then echo "equiv: FAIL: $$input not found, run make synth first"; exit 1; fi; \
+	done
+	@$(call eq_run,$(EQUIV_DIR),hdo_top,$(RTL_LIST),$(SYN_DEFINES),$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS), \
+	  $(EQUIV_NETLIST),$(EQUIV_STAGES),$(PHYSICAL_CELLS),$(EQUIV_TIMEOUT))
+
+# The reset test and one case, each ending in its own verdict line
+gate-test:
+	@rm -rf $(GATE_DIR)
+	@mkdir -p $(GATE_DIR)
+	@if [ ! -f $(GATE_NETLIST) ]; then \
+	  echo "gate-test: FAIL: $(GATE_NETLIST) not found, run make synth first"; exit 1; \
+	fi
+	@if [ -z "$(GATE_CELL_MODELS)" ]; then \
+	  echo "gate-test: FAIL: no ASAP7 cell models under FLOW_HOME"; exit 1; \
+	fi
+	@failed=0; \
+	for run in reset:tb_gate_reset:: case:tb_gate:+case=$(CASE_DIR)/$(GATE_CASE):$(GATE_CASE); do \
+	  IFS=: read -r name top args case <<< "$$run"; \
+	  log=$(GATE_DIR)/$$name.log; \
+	  rc=0; \
+	  timeout --kill-after=10 $(TEST_TIMEOUT) \
+	    $(call gate_sim_run,$(GATE_LIST),$(GATE_NETLIST),$$top,$(GATE_CELL_MODELS),$$args) \
+	    > $$log 2>&1 || rc=$$?; \
+	  verdict=$$(grep -E '^GATE (RESET|CASE [^ ]+) (PASS|FAIL)' $$log | tail -n 1); \
+	  if [ $$rc = 0 ] && [[ "$$verdict" == *" PASS"* ]]; then \
+	    echo "gate-test $$name$${case:+ $$case}: PASS, $$verdict"; \
+	  else \
+	    echo "gate-test $$name$${case:+ $$case}: FAIL, exit code $$rc, $${verdict:-no verdict line}, see $$log"; \
+	    grep -m 5 '^ERROR' $$log || true; \
+	    failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
 
 # -----------------------------------------------------------------------------
 # Generated cases and mutants
