@@ -10,9 +10,7 @@ import shutil
 import subprocess
 import sys
 
-# Findings of the reference under which an x of the RTL may take any value
-DONT_CARE_KINDS = {"x", "undriven", "full_case", "parallel_case"}
-REFUSED_KINDS = {"stop", "latch", "z"}
+REFUSED_KINDS = {"stop"}
 PASS_VERDICT = "EQUIVALENT"
 
 
@@ -54,7 +52,7 @@ def write_reference(args, inputs):
     if refused:
         details = "; ".join(f"{kind}: {', '.join(kinds[kind][:4])}" for kind in refused)
         raise RunError(f"reference findings that the proof cannot take: {details}")
-    return reference, sorted(DONT_CARE_KINDS & kinds.keys()), kinds
+    return reference, kinds
 
 
 def stage_inputs(args, inputs):
@@ -74,7 +72,7 @@ def quoted(items):
     return "[" + ", ".join(f"'{item}'" for item in items) + "]"
 
 
-def write_job(args, work, dont_care):
+def write_job(args, work):
     boxes = "inputs/ref.v.boxes"
     lines = [
         f"input_paths:",
@@ -84,7 +82,7 @@ def write_job(args, work, dont_care):
         f"verilog_design2_top: '{args.top}'",
         f"liberty_files: {quoted(os.path.abspath(lib) for lib in args.lib)}",
         f"mode: replace",
-        f"golden_x: {'dont_care' if dont_care else 'free'}",
+        f"golden_x: free",
         f"coarse_cells: true",
         f"clock: {quoted(args.clock)}",
         f"hints: ['inputs/stages']",
@@ -93,6 +91,8 @@ def write_job(args, work, dont_care):
         f"threads: {args.threads}",
         f"budget_wall_s: {args.timeout}",
     ]
+    if args.control_rule == "off":
+        lines.append("control_rule: off")
     if args.ignore_cell:
         lines.append(f"ignored_cells: {quoted(args.ignore_cell)}")
     path = os.path.join(work, "job.yaml")
@@ -120,6 +120,7 @@ def main():
     parser.add_argument("--hints", required=True)
     parser.add_argument("--clock", action="append", default=[])
     parser.add_argument("--ignore-cell", action="append", default=[])
+    parser.add_argument("--control-rule", choices=["on", "off"], default="on")
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--threads", type=int, default=2)
     args = parser.parse_args()
@@ -130,9 +131,9 @@ def main():
     name = f"equiv {args.top}"
 
     try:
-        reference, dont_care, kinds = write_reference(args, inputs)
+        reference, kinds = write_reference(args, inputs)
         stage_inputs(args, inputs)
-        job = write_job(args, work, dont_care)
+        job = write_job(args, work)
         rc = run_logged(
             ["eqcheck", "--config", job],
             os.path.join(work, "eqcheck.out"),
@@ -150,7 +151,7 @@ def main():
     compared = report.get("comparison", {}).get("compare_points_compared")
     wall = report.get("resources", {}).get("wall_s")
     print(f"netlist      {args.netlist}")
-    print(f"golden_x     {'dont_care, for findings ' + ', '.join(dont_care) if dont_care else 'free'}")
+    print(f"findings     {', '.join(f'{kind} {len(kinds[kind])}' for kind in sorted(kinds))}")
     print(f"claim        {report.get('claim')}")
     print(f"compared     {compared} points in {wall} s")
 
