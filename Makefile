@@ -335,11 +335,11 @@ synth:
 # -----------------------------------------------------------------------------
 # Netlist checks
 # -----------------------------------------------------------------------------
-# Both read the full-size netlist of make synth. make pnr points EQUIV_NETLIST
-# at the routed netlist, and the stages of the same synthesis guide the proof.
+# The proof takes the routed netlist of make layout, guided by the stages of
+# the synthesis it was laid out from. The tests take the synthesized netlist.
 NETLIST_DIR      := $(BUILD)/synth/hdo_top
 EQUIV_DIR        := $(BUILD)/equiv
-EQUIV_NETLIST    ?= $(NETLIST_DIR)/hdo_top.v
+EQUIV_NETLIST    ?= $(BUILD)/pnr/results/asap7/hdo_top/base/6_final.v
 EQUIV_STAGES     ?= $(NETLIST_DIR)/stages
 EQUIV_TIMEOUT    ?= 3600
 GATE_DIR         := $(BUILD)/gate
@@ -354,10 +354,13 @@ PHYSICAL_CELLS := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R \
                   DECAPx6_ASAP7_75t_R DECAPx10_ASAP7_75t_R
 
 equiv:
+	@if [ -z "$${FLOW_HOME:-}" ]; then \
+	  echo "equiv: FAIL: FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; \
+	fi
 	@rm -rf $(EQUIV_DIR)
 	@mkdir -p $(EQUIV_DIR)
 	@for input in $(EQUIV_NETLIST) $(EQUIV_STAGES); do \
-	  if [ ! -e $$input ]; then echo "equiv: FAIL: $$input not found, run make synth first"; exit 1; fi; \
+	  if [ ! -e $$input ]; then echo "equiv: FAIL: $$input not found, run make synth and make layout first"; exit 1; fi; \
 	done
 	@$(call eq_run,$(EQUIV_DIR),hdo_top,$(RTL_LIST),$(SYN_DEFINES),$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS), \
 	  $(EQUIV_NETLIST),$(EQUIV_STAGES),$(PHYSICAL_CELLS),$(EQUIV_TIMEOUT))
