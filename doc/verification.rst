@@ -1039,3 +1039,95 @@ make mutants    25 s
 The whole CI command took 8.1 minutes and 17 minutes of processor time, so
 it needs about 9 minutes on two cores. An equivalence proof of a mutant by
 eqy takes about 4.5 minutes more.
+
+7 Netlist checks
+================
+
+7.1 Equivalence
+---------------
+
+``make equiv`` proves the full-size netlist equal to the RTL of
+``rtl/hdo.f``, read with the define that selects the RAM macros. The reference
+is written flat from the RTL, and the three RAM macros are compared at their
+pins in both designs. Registers are not paired one to one, because synthesis
+removes constant and duplicate bits, so the proof is one way: every power-up
+state of the netlist must act as some power-up state of the RTL, after which
+every output and every macro input pin must agree in every cycle. The inner
+stages that make synth writes beside the netlist guide the search. Only a
+proof passes. A difference, no answer within ``EQUIV_TIMEOUT`` (3,600 s), a
+refused input or a missing netlist fails the target.
+
+The netlist is the routed netlist of make layout unless ``EQUIV_NETLIST``
+names another, such as ``build/synth/hdo_top/hdo_top.v``. The buffers,
+resized cells and tie cells that layout adds are proved like any other logic.
+Tap, filler and decap cells, which have no logic, are left out of the proof.
+
+The control rule of the checker, which looks for pulses on clock and clear
+nets that the RTL lacks, is turned off. With it on, the checker stops without
+an answer, because it finds no partner of its own in the reference for the
+last flop of the reset synchronizer, which drives the clear of every register.
+The proof therefore does not cover glitches on the clock and clear nets.
+
+7.2 Netlist tests
+-----------------
+
+``make gate-test`` runs two tests on the full-size netlist of make synth in the
+simulator. The netlist runs in four states from X, with no random start
+values, on the ASAP7 cell models of the platform with their timing off. The
+RAM macros are modelled at their pins by ``dv/gate/gate_macros.sv``, which
+wraps the same behavioral RAM that the RTL tests use. The tests are listed in
+the following table.
+
+==========  ==============  ==================================================
+Test        Testbench       Passes when
+==========  ==============  ==================================================
+reset       tb_gate_reset   With every input idle and ``rst_n`` low for 8
+                            cycles, then high for 64, ``s_axis_tready``,
+                            ``m_axis_tvalid``, ``m_axis_tlast``, ``pready``,
+                            ``pslverr`` and ``irq`` are 0 or 1 at every
+                            falling clock edge, and ``s_axis_tready``,
+                            ``m_axis_tvalid`` and ``pready`` are low in reset
+                            and in the two synchronizer cycles after it
+case        tb_gate         One case folder (``GATE_CASE``, by default
+                            ``golay_bgwg``, 100 Golay frames with BGWG
+                            stopping) passes with 20 % input gaps and 20 %
+                            random stalls of ``m_axis_tready``, every result
+                            equal to the model's
+==========  ==============  ==================================================
+
+``tb_gate`` replays a case with the components of the RTL testbench and
+the port checker ``tb_top_chk``. It runs APB, frame, wait and IRQ commands
+only, because memory bit flips and resets reach into the RTL hierarchy or cut
+results, and it fails on any other command. Each test prints one verdict line,
+and the target fails when either test fails or prints none.
+
+7.3 Results
+-----------
+
+The results of the netlist checks at this revision are given in the following
+table. The routed netlist is that of the full-size layout, with 209,815 cells
+and the three macros, laid out from the netlist of make synth (191,249 cells).
+Proof times were taken on a shared machine with two threads.
+
+====================  ============  ========================================  ========================
+Check                 Netlist       Result                                    Make target
+====================  ============  ========================================  ========================
+Equivalence           Routed        Equivalent, 771 points (102 output bits,  make equiv
+                                    669 macro pins), 440 s of proof, 7.4
+                                    minutes in all
+Equivalence           Synthesized   Equivalent, 771 points (102 output bits,  make equiv
+                                    669 macro pins), 280 s of proof, 4.7      EQUIV_NETLIST=build/
+                                    minutes in all                            synth/hdo_top/hdo_top.v
+Netlist case          Synthesized   Pass, 100 of 100 results of               make gate-test
+                                    ``golay_bgwg`` equal to the model's
+Reset from X          Synthesized   Fail, ``m_axis_tlast`` unknown in reset   make gate-test
+                                    and in the 64 cycles after it
+====================  ============  ========================================  ========================
+
+make gate-test took 14 s. ``m_axis_tlast`` is decoded from the head entry of
+the result FIFO, whose entries have no reset, so it stays unknown until the
+first result is written. The other five control outputs are known from the
+first falling edge in reset. The RTL shows the same unknown value when
+``tb_gate_reset`` is run on it by hand in the simulator, so the fault is in
+the design and not in synthesis. The reset test stays in ``make gate-test``
+and fails it until the RTL is fixed.
