@@ -52,7 +52,7 @@ def write_reference(args, inputs):
     if refused:
         details = "; ".join(f"{kind}: {', '.join(kinds[kind][:4])}" for kind in refused)
         raise RunError(f"reference findings that the proof cannot take: {details}")
-    return reference, kinds
+    return kinds
 
 
 def stage_inputs(args, inputs):
@@ -131,7 +131,7 @@ def main():
     name = f"equiv {args.top}"
 
     try:
-        reference, kinds = write_reference(args, inputs)
+        kinds = write_reference(args, inputs)
         stage_inputs(args, inputs)
         job = write_job(args, work)
         rc = run_logged(
@@ -153,7 +153,7 @@ def main():
     print(f"netlist      {args.netlist}")
     print(f"findings     {', '.join(f'{kind} {len(kinds[kind])}' for kind in sorted(kinds))}")
     print(f"claim        {report.get('claim')}")
-    print(f"compared     {compared} points in {wall} s")
+    print(f"compared     {compared} points in {wall or 0:.0f} s")
 
     if rc == 0 and report.get("exit_code") == 0 and verdict == PASS_VERDICT:
         print(f"{name}: PASS")
@@ -164,7 +164,12 @@ def main():
     print(f"{name}: FAIL: exit code {rc}, verdict {verdict}, {reasons or 'no reason given'}")
     differences = report.get("comparison", {}).get("differences", [])
     for difference in differences[:8]:
-        print(f"  {difference}")
+        print(
+            f"  differs: {difference.get('golden')} against {difference.get('candidate')}"
+            f" after {difference.get('frames')} cycles"
+        )
+    if differences:
+        print(f"  the inputs of each difference are in {work}/report.json")
     return 1
 
 
