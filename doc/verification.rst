@@ -1113,8 +1113,8 @@ Proof times were taken on a shared machine with two threads.
 Check                 Netlist       Result                                    Make target
 ====================  ============  ========================================  ========================
 Equivalence           Routed        Equivalent, 771 points (102 output bits,  make equiv
-                                    669 macro pins), 440 s of proof, 7.4
-                                    minutes in all
+                                    669 macro pins), 147 to 440 s of proof,
+                                    2.5 to 7.4 minutes in all
 Equivalence           Synthesized   Equivalent, 771 points (102 output bits,  make equiv
                                     669 macro pins), 280 s of proof, 4.7      EQUIV_NETLIST=build/
                                     minutes in all                            synth/hdo_top/hdo_top.v
@@ -1124,7 +1124,7 @@ Reset from X          Synthesized   Fail, ``m_axis_tlast`` unknown in reset   ma
                                     and in the 64 cycles after it
 ====================  ============  ========================================  ========================
 
-make gate-test took 14 s. ``m_axis_tlast`` is decoded from the head entry of
+make gate-test took 10 to 14 s. ``m_axis_tlast`` is decoded from the head entry of
 the result FIFO, whose entries have no reset, so it stays unknown until the
 first result is written. The other five control outputs are known from the
 first falling edge in reset. The RTL shows the same unknown value when
