@@ -1124,10 +1124,10 @@ Reset from X          Synthesized   Fail, ``m_axis_tlast`` unknown in reset   ma
                                     and in the 64 cycles after it
 ====================  ============  ========================================  ========================
 
-make gate-test took 10 to 14 s. ``m_axis_tlast`` is decoded from the head entry of
-the result FIFO, whose entries have no reset, so it stays unknown until the
-first result is written. The other five control outputs are known from the
-first falling edge in reset. The RTL shows the same unknown value when
-``tb_gate_reset`` is run on it by hand in the simulator, so the fault is in
-the design and not in synthesis. The reset test stays in ``make gate-test``
+make gate-test took 10 to 14 s. ``m_axis_tlast`` is decoded from the head
+entry of the result FIFO, whose entries have no reset, so it stays unknown
+until the first result is written. The other five control outputs are known
+from the first falling edge in reset. The RTL shows the same unknown value
+when ``tb_gate_reset`` is run on it by hand in the simulator, so the fault is
+in the design and not in synthesis. The reset test stays in ``make gate-test``
 and fails it until the RTL is fixed.
