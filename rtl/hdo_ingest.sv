@@ -259,7 +259,6 @@ module hdo_ingest
   logic   [SYMS_PER_BEAT-1:0]            lane_used;
   logic   [   LANE_SUM_W-1:0]            beat_mag_sum;
   logic   [   LANE_CNT_W-1:0]            beat_sat_count;
-  logic   [        MAG_W-1:0]            beat_mag_max;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -303,7 +302,6 @@ module hdo_ingest
   always_comb begin
     beat_mag_sum   = '0;
     beat_sat_count = '0;
-    beat_mag_max   = '0;
     for (int lane = 0; lane < SYMS_PER_BEAT; lane++) begin
       lane_soft[lane] = {s1_data[lane*LANE_W+SOFT_W-1], s1_data[lane*LANE_W+:SOFT_W]};
       lane_abs[lane]  = lane_soft[lane][SOFT_W] ? -lane_soft[lane] : lane_soft[lane];
@@ -313,9 +311,6 @@ module hdo_ingest
       if (lane_used[lane]) begin
         beat_mag_sum   = beat_mag_sum + LANE_SUM_W'(lane_mag[lane]);
         beat_sat_count = beat_sat_count + LANE_CNT_W'(lane_sat[lane]);
-        if (lane_mag[lane] > beat_mag_max) begin
-          beat_mag_max = lane_mag[lane];
-        end
       end
     end
   end
@@ -348,19 +343,20 @@ module hdo_ingest
   // ---------------------------------------------------------------------------
   // Stage 2: saturation count and magnitude sum
   // ---------------------------------------------------------------------------
-  logic                    s2_first;
-  logic                    s2_end;
-  token_t                  s2_token;
-  logic   [LANE_SUM_W-1:0] s2_mag_sum;
-  logic   [LANE_CNT_W-1:0] s2_sat_count;
-  logic   [     MAG_W-1:0] s2_mag_max;
-  logic   [  METRIC_W-1:0] mag_acc;
-  logic   [     SAT_W-1:0] sat_acc;
-  logic   [  METRIC_W-1:0] mag_total;
-  logic   [     SAT_W-1:0] sat_total;
-  logic   [     MAG_W-1:0] max_acc;
-  logic   [     MAG_W-1:0] max_before;
-  logic   [     MAG_W-1:0] max_total;
+  logic                                  s2_first;
+  logic                                  s2_end;
+  token_t                                s2_token;
+  logic   [   LANE_SUM_W-1:0]            s2_mag_sum;
+  logic   [   LANE_CNT_W-1:0]            s2_sat_count;
+  logic   [SYMS_PER_BEAT-1:0][MAG_W-1:0] s2_lane_mag;
+  logic   [        MAG_W-1:0]            s2_mag_max;
+  logic   [     METRIC_W-1:0]            mag_acc;
+  logic   [        SAT_W-1:0]            sat_acc;
+  logic   [     METRIC_W-1:0]            mag_total;
+  logic   [        SAT_W-1:0]            sat_total;
+  logic   [        MAG_W-1:0]            max_acc;
+  logic   [        MAG_W-1:0]            max_before;
+  logic   [        MAG_W-1:0]            max_total;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -381,14 +377,32 @@ module hdo_ingest
       s2_token     <= s1_token;
       s2_mag_sum   <= s1_write ? beat_mag_sum : '0;
       s2_sat_count <= s1_write ? beat_sat_count : '0;
-      s2_mag_max   <= s1_write ? beat_mag_max : '0;
+      for (int lane = 0; lane < SYMS_PER_BEAT; lane++) begin
+        s2_lane_mag[lane] <= (s1_write && lane_used[lane]) ? lane_mag[lane] : '0;
+      end
     end
   end
 
   assign mag_total = (s2_first ? '0 : mag_acc) + METRIC_W'(s2_mag_sum);
   assign sat_total = (s2_first ? '0 : sat_acc) + SAT_W'(s2_sat_count);
+
+  // Largest magnitude of the beat
+  logic [SYMS_PER_BEAT-1:0][MAG_W-1:0] max_tree;
+
+  always_comb begin
+    max_tree = s2_lane_mag;
+    for (int span = 1; span < SYMS_PER_BEAT; span = span * 2) begin
+      for (int lane = 0; lane + span < SYMS_PER_BEAT; lane = lane + 2 * span) begin
+        if (max_tree[lane+span] > max_tree[lane]) begin
+          max_tree[lane] = max_tree[lane+span];
+        end
+      end
+    end
+    s2_mag_max = max_tree[0];
+  end
+
   assign max_before = s2_first ? '0 : max_acc;
-  assign max_total = (s2_mag_max > max_before) ? s2_mag_max : max_before;
+  assign max_total  = (s2_mag_max > max_before) ? s2_mag_max : max_before;
 
   always_ff @(posedge clk) begin
     if (s2_valid) begin

@@ -146,6 +146,9 @@ module tb_ingest;
       model_job.mag[position] = MAG_W'((magnitude > MAG_MAX) ? MAG_MAX : magnitude);
       if (magnitude >= MAG_MAX) model_job.token.sat_count++;
       model_job.token.mag_sum += METRIC_W'((magnitude > MAG_MAX) ? MAG_MAX : magnitude);
+      if (model_job.mag[position] > model_job.token.mag_max) begin
+        model_job.token.mag_max = model_job.mag[position];
+      end
     end
   endfunction
 
@@ -258,6 +261,7 @@ module tb_ingest;
       // sums of a failed frame are not used downstream
       expected.token.sat_count = ingest_rank_token.sat_count;
       expected.token.mag_sum   = ingest_rank_token.mag_sum;
+      expected.token.mag_max   = ingest_rank_token.mag_max;
     end
     if (ingest_rank_token !== expected.token) begin
       $display("ERROR cycle %0d: token %h, expected %h", cycle, ingest_rank_token, expected.token);
