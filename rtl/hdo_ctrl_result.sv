@@ -193,7 +193,7 @@ module hdo_ctrl_result
   assign head          = entries[read_pointer];
   assign m_axis_tvalid = count != '0;
   assign m_axis_tdata  = head.beats[beat_index];
-  assign m_axis_tlast  = head.short_result || (beat_index == BEAT_CW_HIGH);
+  assign m_axis_tlast  = m_axis_tvalid && (head.short_result || (beat_index == BEAT_CW_HIGH));
   assign beat_accept   = m_axis_tvalid && m_axis_tready;
   assign pop           = beat_accept && m_axis_tlast;
 
