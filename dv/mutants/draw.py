@@ -27,6 +27,8 @@ TESTS = {
     "rtl/hdo_ingest.sv": "top/frame_errors",
     "rtl/hdo_metric.sv": "top/golay_runner",
     "rtl/hdo_metric_tree.sv": "top/golay_runner",
+    "rtl/hdo_cand_codeword.sv": "top/golay_stop_off",
+    "rtl/hdo_delay.sv": "top/golay_bgwg",
     "rtl/hdo_stop.sv": "top/golay_bgwg",
     "rtl/hdo_ctrl_regs.sv": "top/registers",
     "rtl/hdo_ctrl_seq.sv": "top/sof_while_busy",

@@ -79,23 +79,24 @@ listed_equivalent() {
   [ -f "$equivalents" ] && grep -q "^$1[[:space:]]" "$equivalents"
 }
 
-# Equivalence of the mutated module with the original, by eqy. The module is
-# read with the package alone, so it must not instantiate other modules.
+# Equivalence of the mutated module with the original, by eqy. Every design
+# source is read, so the module may instantiate others.
 #   prove_equivalent TREE FILE
 prove_equivalent() {
-  local tree=$1 file=$2 module
+  local tree=$1 file=$2 module sources
   module=$(basename "$file" .sv)
   mkdir -p "$tree/equiv/gold" "$tree/equiv/gate"
-  cp "$root/rtl/hdo_pkg.sv" "$root/$file" "$tree/equiv/gold/"
-  cp "$root/rtl/hdo_pkg.sv" "$tree/$file" "$tree/equiv/gate/"
+  cp "$root"/rtl/*.sv "$tree/equiv/gold/"
+  cp "$tree"/rtl/*.sv "$tree/equiv/gate/"
+  sources=$(cd "$root/rtl" && ls hdo_pkg.sv; ls *.sv | grep -v '^hdo_pkg\.sv$')
   cat > "$tree/equiv/mutant.eqy" << EQY
 [gold]
-read_slang gold/hdo_pkg.sv gold/$module.sv --top $module
+read_slang $(printf 'gold/%s ' $sources) --top $module
 prep -top $module
 memory_map
 
 [gate]
-read_slang gate/hdo_pkg.sv gate/$module.sv --top $module
+read_slang $(printf 'gate/%s ' $sources) --top $module
 prep -top $module
 memory_map
 
