@@ -36,7 +36,6 @@ module hdo_rank
   localparam int CNT_W = $clog2(NMAX + 1);
   localparam int INC_W = $clog2(SORT_LANES + 1);
   localparam int PREFIX_STEPS = (MAG_W + 1) / 2;
-  localparam int STEP_W = $clog2(PREFIX_STEPS);
   localparam int SHIFT_W = $clog2(MAG_W);
 
   typedef enum logic [2:0] {
@@ -50,33 +49,34 @@ module hdo_rank
   // ---------------------------------------------------------------------------
   // Job control
   // ---------------------------------------------------------------------------
-  rank_state_e                             state;
-  logic                                    accept;
-  logic                                    start_sort;
-  token_t                                  job_token;
-  logic        [   GROUP_W-1:0]            group;
-  logic        [   GROUP_W-1:0]            last_group;
-  logic        [   SHIFT_W-1:0]            shift;
-  logic        [    STEP_W-1:0]            prefix_step;
-  logic                                    issue;
-  logic                                    issue_last;
+  rank_state_e                               state;
+  logic                                      accept;
+  logic                                      start_sort;
+  token_t                                    job_token;
+  logic        [     GROUP_W-1:0]            group;
+  logic        [     GROUP_W-1:0]            last_group;
+  logic        [     SHIFT_W-1:0]            shift;
+  logic        [PREFIX_STEPS-1:0]            step_select;
+  logic                                      bins_hold;
+  logic                                      issue;
+  logic                                      issue_last;
 
-  logic                                    s1_valid;
-  logic                                    s1_place;
-  logic                                    s1_last;
-  logic        [   GROUP_W-1:0]            s1_group;
-  logic        [SORT_LANES-1:0]            s1_used;
-  logic        [SORT_LANES-1:0][MAG_W-1:0] s1_level;
+  logic                                      s1_valid;
+  logic                                      s1_place;
+  logic                                      s1_last;
+  logic        [     GROUP_W-1:0]            s1_group;
+  logic        [  SORT_LANES-1:0]            s1_used;
+  logic        [  SORT_LANES-1:0][MAG_W-1:0] s1_level;
 
-  logic                                    s2_valid;
-  logic                                    s2_last;
-  logic        [   GROUP_W-1:0]            s2_group;
-  logic        [SORT_LANES-1:0]            s2_used;
-  logic        [SORT_LANES-1:0][POS_W-1:0] s2_rank;
+  logic                                      s2_valid;
+  logic                                      s2_last;
+  logic        [     GROUP_W-1:0]            s2_group;
+  logic        [  SORT_LANES-1:0]            s2_used;
+  logic        [  SORT_LANES-1:0][POS_W-1:0] s2_rank;
 
-  logic                                    out_valid;
-  token_t                                  out_token;
-  logic                                    done;
+  logic                                      out_valid;
+  token_t                                    out_token;
+  logic                                      done;
 
   assign rank_ingest_ready = (state == RANK_IDLE) && !out_valid;
   assign accept = ingest_rank_valid && rank_ingest_ready;
@@ -87,16 +87,14 @@ module hdo_rank
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state       <= RANK_IDLE;
-      group       <= '0;
-      prefix_step <= '0;
+      state <= RANK_IDLE;
+      group <= '0;
     end else if (ctrl_all_flush) begin
       state <= RANK_IDLE;
     end else begin
       unique case (state)
         RANK_IDLE: begin
-          group       <= '0;
-          prefix_step <= '0;
+          group <= '0;
           if (start_sort) state <= RANK_COUNT;
         end
         RANK_COUNT: begin
@@ -105,10 +103,7 @@ module hdo_rank
         end
         RANK_PREFIX: begin
           group <= '0;
-          if (!s1_valid) begin
-            prefix_step <= prefix_step + 1'b1;
-            if (int'(prefix_step) == PREFIX_STEPS - 1) state <= RANK_PLACE;
-          end
+          if (step_select[PREFIX_STEPS-1]) state <= RANK_PLACE;
         end
         RANK_PLACE: begin
           group <= group + 1'b1;
@@ -179,7 +174,7 @@ module hdo_rank
   // Each bin adds the number of lanes that hit it, so the four increments of
   // a group never chain through one another.
   logic [      BINS-1:0][CNT_W-1:0] bin_count;
-  logic [      BINS-1:0][CNT_W-1:0] prefix_next;
+  logic [      BINS-1:0][CNT_W-1:0] bin_next;
   logic [      BINS-1:0][INC_W-1:0] bin_inc;
   logic [SORT_LANES-1:0][POS_W-1:0] lane_rank;
 
@@ -225,34 +220,44 @@ module hdo_rank
     return result;
   endfunction
 
-  // Steps past the last one hold the counts, so every step code selects a
-  // defined value
-  bins_t [(1<<STEP_W)-1:0] step_result;
+  bins_t [PREFIX_STEPS-1:0] step_result;
 
   always_comb begin
-    for (int step = 0; step < (1 << STEP_W); step++) begin
-      step_result[step] = bin_count;
-      if (step < PREFIX_STEPS) begin
-        step_result[step] = prefix_level(bin_count, 2 * step);
-        if (2 * step + 1 < MAG_W) begin
-          step_result[step] = prefix_level(step_result[step], 2 * step + 1);
-        end
+    for (int step = 0; step < PREFIX_STEPS; step++) begin
+      step_result[step] = prefix_level(bin_count, 2 * step);
+      if (2 * step + 1 < MAG_W) begin
+        step_result[step] = prefix_level(step_result[step], 2 * step + 1);
       end
     end
   end
 
-  assign prefix_next = step_result[prefix_step];
+  // Bin selects come straight from one-hot flops, because a decoded step
+  // drove all 256 bin multiplexers at the end of a long chain. With no select
+  // set the bins load zero, which clears them between jobs.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_select <= '0;
+      bins_hold   <= 1'b0;
+    end else if (ctrl_all_flush) begin
+      step_select <= '0;
+      bins_hold   <= 1'b0;
+    end else begin
+      step_select <= {step_select[PREFIX_STEPS-2:0], s1_valid && s1_last && !s1_place};
+      bins_hold   <= step_select[PREFIX_STEPS-1];
+    end
+  end
+
+  always_comb begin
+    for (int bin = 0; bin < BINS; bin++) begin
+      bin_next[bin] = {CNT_W{s1_valid}} & (bin_count[bin] + CNT_W'(bin_inc[bin]));
+      for (int step = 0; step < PREFIX_STEPS; step++) begin
+        bin_next[bin] = bin_next[bin] | ({CNT_W{step_select[step]}} & step_result[step][bin]);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (start_sort) begin
-      bin_count <= '0;
-    end else if (s1_valid) begin
-      for (int bin = 0; bin < BINS; bin++) begin
-        bin_count[bin] <= bin_count[bin] + CNT_W'(bin_inc[bin]);
-      end
-    end else if (state == RANK_PREFIX) begin
-      bin_count <= prefix_next;
-    end
+    if (!bins_hold) bin_count <= bin_next;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
