@@ -1,9 +1,9 @@
 # =============================================================================
-# tools.mk : simulator and synthesis commands for the Makefile
+# tools.mk : simulator, synthesis and layout commands for the Makefile
 # =============================================================================
 
 # Commands that make check-tools looks for
-TOOL_COMMANDS := poppy gatesyn eqcheck
+TOOL_COMMANDS := poppy gatesyn laypnr eqcheck
 
 # -----------------------------------------------------------------------------
 # Simulator
@@ -43,6 +43,18 @@ elab_run = $(SYN_CMD) --run-record $(1) lint --top $(2) --rules chip \
 # Synthesis by script, with the settings passed in the environment.
 #   $(call syn_run,RECORD)
 syn_run = $(SYN_CMD) --run-record $(1) $(SYN_SCRIPT)
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+LAYOUT_EXE := $(shell command -v laypnr)
+
+# Stock flow of OpenROAD-flow-scripts with the layout tool in place of openroad
+# and the synthesized netlist in place of its own synthesis.
+#   $(call layout_run,CONFIG,WORK_HOME,NETLIST,CORES)
+layout_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) \
+  SYNTH_NETLIST_FILES=$(abspath $(3)) OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(4)
 
 # -----------------------------------------------------------------------------
 # Equivalence
