@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, tests, elaboration, proofs and synthesis
+# Makefile : lint, tests, elaboration, proofs, synthesis and layout
 # =============================================================================
 
 SHELL         := /bin/bash
@@ -41,7 +41,8 @@ CASES        := $(filter-out $(ACCEPT_ONLY),$(ALL_CASES))
 .SECONDARY:
 
 .PHONY: help check-tools lint elab test test-verilator test-run sim-build coverage \
-        accept accept-ml sizing formal synth equiv gate-test cases mutants mutants-dry clean
+        accept accept-ml sizing formal synth layout pnr equiv gate-test cases mutants \
+        mutants-dry clean
 
 help:
 	@echo "make check-tools      look for the tools on PATH"
@@ -55,6 +56,8 @@ help:
 	@echo "make coverage         line, branch and cover point coverage (Verilator)"
 	@echo "make formal           formal proofs"
 	@echo "make synth [TOP=m]    synthesis at 600 MHz, slow corner"
+	@echo "make layout           layout of the synthesized design at both corners"
+	@echo "make pnr              synthesis, layout, equivalence and netlist test"
 	@echo "make equiv            equivalence of the netlist and the RTL"
 	@echo "make gate-test        netlist tests in the simulator, from X"
 	@echo "make cases            regenerate the top-level cases from the model"
@@ -333,6 +336,46 @@ synth:
 	$(SYN_SUMMARY) --dir $(SYN_DIR) --record $(SYN_DIR)/record.json --exit-code $$rc
 
 # -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+# The stock flow lays out the netlist of make synth from pnr/config.mk and the
+# synthesis constraints, and the report gives the verdict of each check.
+LAYOUT_CONFIG  := pnr/config.mk
+LAYOUT_DIR     := $(BUILD)/pnr
+LAYOUT_NETLIST := $(BUILD)/synth/hdo_top/hdo_top.v
+LAYOUT_FLOW    := $(LAYOUT_DIR)/reports/asap7/hdo_top/base
+NUM_CORES      ?= 4
+
+layout:
+	@if [ -z "$${FLOW_HOME:-}" ]; then \
+	  echo "layout: FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; \
+	fi
+	@if [ ! -f $(LAYOUT_NETLIST) ]; then \
+	  echo "layout: $(LAYOUT_NETLIST) not found, run make synth first"; exit 1; \
+	fi
+	@rm -rf $(LAYOUT_DIR)
+	@mkdir -p $(LAYOUT_DIR)
+	@echo "layout: flow log in $(LAYOUT_DIR)/flow.log"
+	@rc=0; \
+	$(call layout_run,$(LAYOUT_CONFIG),$(LAYOUT_DIR),$(LAYOUT_NETLIST),$(NUM_CORES)) \
+	  > $(LAYOUT_DIR)/flow.log 2>&1 || rc=$$?; \
+	if [ $$rc != 0 ]; then tail -n 20 $(LAYOUT_DIR)/flow.log; fi; \
+	echo $$rc > $(LAYOUT_DIR)/flow.rc
+	@$(MAKE) --no-print-directory layout-report
+
+layout-report:
+	@python3 pnr/report.py --reports $(LAYOUT_FLOW) \
+	  --flow-exit $$(cat $(LAYOUT_DIR)/flow.rc 2> /dev/null || echo missing) \
+	  | tee $(LAYOUT_DIR)/summary.txt
+
+# Every step runs, so one failure still leaves the figures of the others
+pnr:
+	@failed=""; \
+	for target in synth layout equiv gate-test; do \
+	  $(MAKE) --no-print-directory TOP=hdo_top $$target || failed="$$failed $$target"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: FAIL:$$failed"; exit 1; fi; \
+	echo "pnr: PASS"
 # Netlist checks
 # -----------------------------------------------------------------------------
 # The proof takes the routed netlist of make layout, guided by the stages of
