@@ -49,4 +49,5 @@ export MACRO_PLACE_HALO  = 2 2
 export HOLD_SLACK_MARGIN = 10
 
 export PRE_FLOORPLAN_TCL     = $(PROJECT_DIR)/pnr/floorplan_timing.tcl
+export POST_FLOORPLAN_TCL    = $(PROJECT_DIR)/pnr/floorplan_restore.tcl
 export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/pnr/signoff.tcl

@@ -20,6 +20,7 @@ SINGLE_KEYS = {
     "unrouted_nets": r"(\d+)",
     "route_violations": r"(\d+)",
     "clock_period": NUMBER,
+    "recovery_removal_checks": r"([01])",
 }
 for corner in CORNERS:
     for check in ("setup", "hold"):
@@ -80,9 +81,11 @@ def main():
     rows = [
         ("Flow", f"exit {args.flow_exit}", args.flow_exit == "0"),
         ("Cells", f"{values['cells']:.0f} and {values['macros']:.0f} macros", None),
-        ("Area", f"{values['area_um2']:.1f} um2 of {values['core_um2']:.1f} um2", None),
+        ("Area", f"{values['area_um2']:.1f} um2 with macros, core {values['core_um2']:.1f} um2", None),
         ("Utilization", f"{values['utilization_pct']:.1f} %", None),
         ("Clock period", f"{values['clock_period']:.0f} ps", None),
+        ("Reset pins timed", "yes" if values["recovery_removal_checks"] else "no",
+         values["recovery_removal_checks"] == 1),
     ]
     for corner in CORNERS:
         for check in ("setup", "hold"):
@@ -98,7 +101,7 @@ def main():
 
     for item, figure, passed in rows:
         verdict = "" if passed is None else ("PASS" if passed else "FAIL")
-        print(f"{item:<24} {figure:<40} {verdict}")
+        print(f"{item:<24} {figure:<48} {verdict}")
 
     for key in sorted(paths):
         start, end, slack = paths[key]

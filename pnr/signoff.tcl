@@ -89,6 +89,7 @@ signoff_line $signoff_handle route_violations $violations
 # Timing per corner
 # -----------------------------------------------------------------------------
 signoff_line $signoff_handle clock_period [get_property [get_clocks clk] period]
+signoff_line $signoff_handle recovery_removal_checks $::sta_recovery_removal_checks_enabled
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     signoff_line $signoff_handle "${check}_wns_$corner" \
@@ -105,6 +106,8 @@ foreach corner $::env(CORNERS) {
     report_checks -path_delay $delay -corner $corner -group_path_count 5 \
       -format full_clock_expanded > $::env(REPORTS_DIR)/6_signoff_${check}_$corner.rpt
   }
+  report_check_types -recovery -removal -corner $corner \
+    > $::env(REPORTS_DIR)/6_signoff_reset_$corner.rpt
 }
 
 close $signoff_handle
