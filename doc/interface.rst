@@ -321,7 +321,8 @@ reserved bits read as zero. A write updates only the bytes whose PSTRB bit is se
 =======  ==================  ======  ==========  =================================
 Offset   Name                Access  Reset       Content
 =======  ==================  ======  ==========  =================================
-0x000    ID                  RO      0x48444F01  Block identifier and version
+0x000    ID                  RO      0x48444F10  [31:8] "HDO" in ASCII, [7:4] major
+                                                 and [3:0] minor release (1.0)
 0x004    CONTROL             WO      0           [0] ABORT
 0x008    STATUS              RO      0           [1:0] JOBS, [2] ABORT_PENDING,
                                                  [3] SLOT0_LOAD, [4] SLOT1_LOAD

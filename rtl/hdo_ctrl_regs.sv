@@ -96,7 +96,7 @@ module hdo_ctrl_regs
   localparam int COUNT_ERRORS = 2;
   localparam int COUNT_DISCARDED = 3;
 
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4844_4F01;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4844_4F10;
   localparam logic [MAG_BITS_W-1:0] MAG_BITS_RESET = 3'd5;
   localparam logic [MAG_BITS_W-1:0] MAG_BITS_MIN = 3'd3;
   localparam logic [MAG_BITS_W-1:0] MAG_BITS_MAX = 3'd5;

@@ -24,7 +24,7 @@ module tb_ctrl_regs;
   localparam logic [APB_ADDR_W-1:0] ADDR_JOBS_ADMITTED = 12'h060;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h070;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h074;
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4844_4F01;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4844_4F10;
   localparam int LOG_VALID_BIT = 31;
 
   // ECC counters in address order
