@@ -288,8 +288,10 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", default="rtl/hdo.f")
     parser.add_argument("--table", default="dv/mutants/table.tsv")
-    parser.add_argument("--count", type=int, default=30)
-    parser.add_argument("--add", action="store_true", help="add rows to an existing table")
+    parser.add_argument("--count", type=int, default=30, help="rows the table should hold")
+    parser.add_argument(
+        "--add", action="store_true", help="top up an existing table to --count rows"
+    )
     parser.add_argument("--dry-run", action="store_true", help="note that the draw is a trial")
     args = parser.parse_args()
 
@@ -305,9 +307,13 @@ def main():
     with tempfile.TemporaryDirectory() as folder:
         source = os.path.join(folder, "random.bin")
         random_source(source)
+        # Half of the whole table is control logic, counting the rows it has
         half = args.count // 2
-        drawn = [(entry, "control") for entry in shuffle(control, half, source)]
-        drawn += [(entry, "datapath") for entry in shuffle(datapath, args.count - half, source)]
+        have_control = sum(1 for row in existing if row["kind"] == "control")
+        need_control = max(0, half - have_control)
+        need_datapath = max(0, args.count - half - (len(existing) - have_control))
+        drawn = [(entry, "control") for entry in shuffle(control, need_control, source)]
+        drawn += [(entry, "datapath") for entry in shuffle(datapath, need_datapath, source)]
 
     next_id = 1 + max((int(row["id"][1:]) for row in existing), default=0)
     new_rows = []
