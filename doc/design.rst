@@ -180,3 +180,11 @@ hdo_stop      3 cycles after hdo_metric              3 cycles
 
 APB takes a memory port at most once in 16 cycles while the decoder reads it,
 which stretches a search of 1,024 patterns to at most 274 cycles.
+
+hdo_rank counts four symbols a cycle into 32 bins, turns the counts into
+exclusive suffix sums in three steps, and then places four symbols a cycle at
+the start of their level. Each bin takes its next value through one-hot selects
+that come straight from flops (the count select and one select per suffix-sum
+step), so no decoded state reaches the 256 bin multiplexers. The bins load zero
+whenever no select is set, which clears them between jobs, and a held flag
+keeps the finished sums in the first placement cycle.
