@@ -922,8 +922,8 @@ flow_cover     Cover, depth 24               smtbmc bitwuzla  Pass, 6 s
 gje_prove      Unbounded, induction length   smtbmc bitwuzla  Pass, 89 s
                4
 gje_cover      Cover, depth 40               smtbmc bitwuzla  Pass, 10 s
-rank_n01 to    Bounded, depth 12, one task   btor btormc      Pass, 3, 6 and 53 s
-rank_n03       per job length 1 to 3
+rank_n01 to    Bounded, depth 12, one task   btor btormc      Pass, 9, 16 and
+rank_n03       per job length 1 to 3                          123 s
 =============  ============================  ===============  =====================
 
 The proofs check the following properties at NMAX = 16 and KMAX = 8.
@@ -948,8 +948,14 @@ The proofs check the following properties at NMAX = 16 and KMAX = 8.
 ``make formal`` is part of CI. The ranking proof covers job lengths 1 to 3
 only. Length 4 was proven once in a 30-minute run outside the target, and
 lengths 5 to 16 gave no verdict within the time tried, either as bounded
-checks per length or as one k-induction task with the length free, so they
-are a known gap that the ranking checker covers only in simulation.
+checks per length or as one k-induction task with the length free. A
+k-induction with helper invariants on the histogram, the suffix sums, the
+placement stages and the banks, with the order of the reference ranks taken
+as an assumption, gave no verdict after 25 minutes with Bitwuzla and 15
+minutes with Yices. The order of the reference ranks alone, a check without
+state over 16 free levels, took 9 minutes with Bitwuzla. Lengths 4 to 16
+therefore remain a known gap that the ranking checker covers only in
+simulation.
 
 6.3 Mutants
 -----------
