@@ -231,9 +231,9 @@ module hdo_rank
     end
   end
 
-  // Bin selects come straight from one-hot flops, because a decoded step
-  // drove all 256 bin multiplexers at the end of a long chain. With no select
-  // set the bins load zero, which clears them between jobs.
+  // Bin selects come straight from one-hot flops, so no decoded step or state
+  // sits in front of the 256 bin multiplexers. With no select set the bins
+  // load zero, which clears them between jobs.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_select <= '0;
