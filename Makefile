@@ -376,6 +376,8 @@ pnr:
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr: FAIL:$$failed"; exit 1; fi; \
 	echo "pnr: PASS"
+
+# -----------------------------------------------------------------------------
 # Netlist checks
 # -----------------------------------------------------------------------------
 # The proof takes the routed netlist of make layout, guided by the stages of
