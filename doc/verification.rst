@@ -1016,14 +1016,15 @@ The figures measured by ``make coverage`` are given in the following table.
 ===========================  ==========================
 Figure                       Measured
 ===========================  ==========================
-Lines                        99.8 % (1,632 of 1,635)
-Branches                     99.6 % (675 of 678)
-Points excluded              20
-Cover points hit             19 of 20
+Lines                        100.0 % (1,613 of 1,613)
+Branches                     100.0 % (669 of 669)
+Points excluded              23
+Cover points hit             22 of 22
 ===========================  ==========================
 
-The cover property cover_close_jobs of hdo_cand_chk is never hit, so
-``make coverage`` fails.
+The cover point ``c_result_in_flush`` of hdo_ctrl_seq_chk, an abort in the
+cycle in which a result is committed, is hit twice, both times by
+``abort_ecc_commit``.
 
 6.2 Formal proofs
 -----------------
@@ -1033,18 +1034,21 @@ processes. Each file must finish within FORMAL_TIMEOUT (1,800 s), and
 ``dv/run/formal.py`` then reports every task with its verdict, wall time,
 kind of proof with its depth, and engine. A task that was cut off or never
 started has no verdict and fails. The measured tasks are listed in the
-following table.
+following table, with the times of the CI run of section 6.4 on a shared
+machine.
 
 =============  ============================  ===============  =====================
 Task           Proof                         Engine           Result
 =============  ============================  ===============  =====================
-flow_prove     Unbounded                     abc pdr          Pass, 247 to 333 s
-flow_cover     Cover, depth 24               smtbmc bitwuzla  Pass, 6 s
-gje_prove      Unbounded, induction length   smtbmc bitwuzla  Pass, 89 s
+flow_prove     Unbounded                     abc pdr          Pass, 394 s
+flow_cover     Cover, depth 24               smtbmc bitwuzla  Pass, 15 s
+gje_prove      Unbounded, induction length   smtbmc bitwuzla  Pass, 171 s
                4
-gje_cover      Cover, depth 40               smtbmc bitwuzla  Pass, 10 s
-rank_n01 to    Bounded, depth 12, one task   btor btormc      Pass, 9, 16 and
-rank_n03       per job length 1 to 3                          123 s
+gje_cover      Cover, depth 40               smtbmc bitwuzla  Pass, 21 s
+rank_n01 to    Bounded, depth 12, one task   btor btormc      Pass, 10, 17 and
+rank_n03       per job length 1 to 3                          157 s
+rank_n04       Bounded, depth 12, job        smtbmc bitwuzla  Pass, 154 s
+               length 4
 =============  ============================  ===============  =====================
 
 The proofs check the following properties at NMAX = 16 and KMAX = 8.
@@ -1066,17 +1070,17 @@ The proofs check the following properties at NMAX = 16 and KMAX = 8.
   ``hdo_flow_chk`` asserts those assumptions against the real units in every
   top-level test.
 
-``make formal`` is part of CI. The ranking proof covers job lengths 1 to 3
-only. Length 4 was proven once in a 30-minute run outside the target, and
-lengths 5 to 16 gave no verdict within the time tried, either as bounded
-checks per length or as one k-induction task with the length free. A
+``make formal`` is part of CI. The ranking proof covers job lengths 1 to 4
+only. Length 4 took 30 minutes on the word-level engine and 154 s on the SMT
+engine, which it now uses. Lengths 5 to 16 gave no verdict within the time
+tried, either as bounded checks per length (lengths 8 and 16 on the SMT engine
+for over 30 minutes) or as one k-induction task with the length free. A
 k-induction with helper invariants on the histogram, the suffix sums, the
-placement stages and the banks, with the order of the reference ranks taken
-as an assumption, gave no verdict after 25 minutes with Bitwuzla and 15
-minutes with Yices. The order of the reference ranks alone, a check without
-state over 16 free levels, took 9 minutes with Bitwuzla. Lengths 4 to 16
-therefore remain a known gap that the ranking checker covers only in
-simulation.
+placement stages and the banks, with the order of the reference ranks taken as
+an assumption, gave no verdict after 25 minutes with Bitwuzla and 15 minutes
+with Yices. The order of the reference ranks alone, a check without state over
+16 free levels, took 9 minutes with Bitwuzla. Lengths 5 to 16 therefore remain
+a known gap that the ranking checker covers only in simulation.
 
 6.3 Mutants
 -----------
@@ -1093,7 +1097,9 @@ at a place set by the row number. The operators invert a condition, swap
 ``&&`` with ``||``, ``+`` with ``-``, ``==`` with ``!=``, ``^`` or ``&`` with
 ``|``, add one to a constant, flip a bit constant, force an enable, read
 element 0 of an array and drop an inversion. Each row names the test expected
-to catch it, chosen by the file. Later draws use ``--add`` and only add rows.
+to catch it, chosen by the file. Later draws use ``--add``, which only adds
+rows, enough to bring the table back to its size with half of the rows in
+control logic.
 
 ``dv/mutants/run.sh`` copies the tree without its build folder to
 ``build/mutants/<id>`` for each row, finds the recorded text by content (the
@@ -1123,49 +1129,21 @@ waived, with at most two waived. A build failure or a wall-clock time-out is
 never a kill.
 
 The table ``dv/mutants/table.tsv`` holds 30 rows, 15 of them in control
-logic. ``make mutants`` kills 23 of them. The survivors are listed in the
-following table with the other tests of ``make test`` that fail with the same
-fault.
-
-====  ===========================  ==================  ============================
-Row   Line                         Named test          Tests that fail with it
-====  ===========================  ==================  ============================
-m02   hdo_ctrl_mem.sv, pending     top/ecc_events      top/regs_irq,
-      load flag                                        top/reload_live
-m05   hdo_ctrl_seq.sv, abort       top/sof_while_busy  top/abort_backpressure and
-      pending                                          five more
-m13   hdo_ctrl_mem.sv, APB read    top/ecc_events      top/registers and three
-      of a slot                                        more
-m17   hdo_ctrl_regs.sv, reserved   top/registers       None. eqy proves the module
-      byte of a merged write                           unchanged
-m18   hdo_metric.sv, fresh flag    top/golay_runner    top/abort_backpressure,
-      on flush                                         abort_stages, abort_sweep
-m23   hdo_ctrl_mem.sv, queue       top/ecc_events      top/abort_stages,
-      write pointer reset                              abort_sweep, regs_irq
-m25   hdo_cand.sv, double-beat     top/golay_stop_off  None
-      flag reset
-====  ===========================  ==================  ============================
+logic. Row m01, the valid bit of a stop pipeline stage, left the table when
+its line went with the candidate codewords of the metric and stop pipelines,
+and a draw with ``--add`` gave m31, the pattern number of an ECC event, whose
+named test was set to ``top/fault_commit`` because that case logs pattern
+events. ``make mutants`` kills 28 rows, proves m17 equivalent with eqy (the
+changed byte is dropped by the read multiplexer) and waives m25, whose reason
+is in ``dv/mutants/waivers.txt``. No row survives.
 
 6.4 Run time
 ------------
 
-The CI targets were timed on a shared 8-core machine with JOBS=2, which
-keeps each target to about two cores. The times of separate runs are given
-in the following table.
-
-==============  ========
-Target          Time
-==============  ========
-make lint       14 s
-make test       118 s
-make elab       1 s
-make coverage   354 s
-make mutants    25 s
-==============  ========
-
-The whole CI command took 8.1 minutes and 17 minutes of processor time, so
-it needs about 9 minutes on two cores. An equivalence proof of a mutant by
-eqy takes about 4.5 minutes more.
+The CI command was timed on a clean clone with JOBS=2 on an 8-core machine
+that other runs shared. It took 34.8 minutes, with 55.6 minutes of processor
+time. The task times of the proofs are those of section 6.2. The length-4
+ranking task, added after that run, took 154 s alone.
 
 7 Netlist checks
 ================
@@ -1231,30 +1209,49 @@ and the target fails when either test fails or prints none.
 7.3 Results
 -----------
 
-The results of the netlist checks at this revision are given in the following
-table. The routed netlist is that of the full-size layout, with 209,815 cells
-and the three macros, laid out from the netlist of make synth (191,249 cells).
-Proof times were taken on a shared machine with two threads.
+The results of the netlist checks of the release run are given in the
+following table. ``make pnr`` synthesized the block (180,909 cells), laid it
+out at full size (199,142 cells and the three macros) and ran both checks, in
+10.2 minutes on eight cores.
 
 ====================  ============  ========================================  ========================
 Check                 Netlist       Result                                    Make target
 ====================  ============  ========================================  ========================
 Equivalence           Routed        Equivalent, 771 points (102 output bits,  make equiv
-                                    669 macro pins), 147 to 440 s of proof,
-                                    2.5 to 7.4 minutes in all
-Equivalence           Synthesized   Equivalent, 771 points (102 output bits,  make equiv
-                                    669 macro pins), 280 s of proof, 4.7      EQUIV_NETLIST=build/
-                                    minutes in all                            synth/hdo_top/hdo_top.v
+                                    669 macro pins), 94 s
 Netlist case          Synthesized   Pass, 100 of 100 results of               make gate-test
                                     ``golay_bgwg`` equal to the model's
-Reset from X          Synthesized   Fail, ``m_axis_tlast`` unknown in reset   make gate-test
-                                    and in the 64 cycles after it
+Reset from X          Synthesized   Pass, every control output known in       make gate-test
+                                    reset and in the 64 cycles after it
 ====================  ============  ========================================  ========================
 
-make gate-test took 10 to 14 s. ``m_axis_tlast`` is decoded from the head
-entry of the result FIFO, whose entries have no reset, so it stays unknown
-until the first result is written. The other five control outputs are known
-from the first falling edge in reset. The RTL shows the same unknown value
-when ``tb_gate_reset`` is run on it by hand in the simulator, so the fault is
-in the design and not in synthesis. The reset test stays in ``make gate-test``
-and fails it until the RTL is fixed.
+Before the release, the reset test found ``m_axis_tlast`` unknown after
+reset, because it was decoded from the head entry of the result FIFO, whose
+entries have no reset. TLAST is now held low while ``m_axis_tvalid`` is low.
+
+8 Release
+=========
+
+Release 1.0 was checked by the runs listed in the following table, each on
+the release revision of the RTL.
+
+======================================  ============================================
+Run                                     Outcome
+======================================  ============================================
+``make -k lint test elab coverage       Pass (the CI command, on a clean clone)
+mutants formal``
+``make accept``                         Pass, latency and rate within their limits
+``make accept-ml``                      Pass, both near-ML ratios within 1.05, no
+                                        certified frame differs from exhaustive ML
+``make synth`` and every unit alone     No negative slack by the layout estimate
+                                        or with ideal clocks
+``make pnr``                            Pass at WC and BC, full size
+======================================  ============================================
+
+The layout was run on the release RTL before a comment of ``hdo_rank.sv`` was
+reworded, so its netlist is that of the release. ``make sizing`` was not run
+for the release, because the pattern tables and the budgets did not change.
+The model tests of ``make test`` cover the GMD rule, and ``make accept-ml``
+was run on the release model. No DRC or LVS deck beyond the router's own
+check was run, and the ranking proof covers job lengths 1 to 4 only
+(section 6.2).

@@ -8,7 +8,8 @@ reliability, reduces the generator of the selected code to the most reliable
 basis by a Gauss-Jordan reduction without row swaps, re-encodes the hard
 decisions and then tests up to 1,024 error patterns from an ordered table. The
 best candidate leaves with its metric, the margin to the runner-up and a status
-word that says whether a stop rule certified it.
+word that says whether a stop rule certified it. This is release 1.0, which
+the ID register reports as 0x48444F10.
 
 The block has one clock of 600 MHz and one asynchronous reset. Frames of 6-bit
 soft values arrive on an AXI4-Stream slave, results leave on an AXI4-Stream
@@ -43,7 +44,7 @@ The features are listed in the following table.
 | Pattern table | 1,024 entries of 24 bits, read four a cycle |
 | Ranking | Stable counting sort on 3 to 5 magnitude bits (CONFIG.MAG_BITS) |
 | Reduction | One column a cycle, dependent columns deferred |
-| Stop rules | BGWG and GMD, selected per frame |
+| Stop rules | BGWG and GMD (on the frame's largest magnitude), selected per frame |
 | Outcomes | Certified, budget exhausted, input saturated, error |
 | Memory protection | SECDED on the generators and the pattern table, with error log |
 | Frames in flight | 2, with abort and interrupt |
@@ -58,40 +59,70 @@ The command that CI runs is:
 make -k lint test elab coverage mutants formal
 ```
 
-On a clean clone with two jobs on an eight-core machine it took 20.6 minutes.
+On a clean clone with two jobs on an eight-core machine that other runs shared,
+it took 34.8 minutes. The length-4 ranking proof, added after that run, takes
+about 3 minutes more.
+
+A release also passes `make pnr`, which runs outside CI. It synthesizes the
+whole block, lays it out at full size with its three RAM macros by the stock
+OpenROAD flow (settings in pnr/config.mk, constraints in syn/hdo_top.sdc),
+proves the routed netlist equal to the RTL (`make equiv`) and runs the
+synthesized netlist in the simulator from X (`make gate-test`). On eight cores
+it took 10.2 minutes.
 
 The other targets are `make test-verilator`, `make accept`,
 `make accept-ml`, `make sizing`, `make formal`, `make synth` (optionally
-`TOP=<module>` for one unit) and `make cases`. Coverage, proofs and mutants are
-described in doc/verification.rst.
+`TOP=<module>` for one unit), `make layout` and `make cases`. Coverage,
+proofs, mutants and the netlist checks are described in doc/verification.rst.
 Every build product goes to build/. The reference model needs Python 3 with
-NumPy, galois and pytest, and synthesis finds the ASAP7 platform through
-`FLOW_HOME`. The tools that run each step, their versions and the commands are
-given in tools/README.rst.
+NumPy, galois and pytest, and synthesis and layout find the ASAP7 platform
+through `FLOW_HOME`. The tools that run each step, their versions and the
+commands are given in tools/README.rst.
 
 ## 4 Measured results
 
 The results are listed in the following table with the target that measured
-each one. Timing figures are from synthesis at 1,667 ps with an 83 ps setup
-margin, on the ASAP7 slow corner. Layout has not been run.
+each one. Synthesis figures are at 1,667 ps with an 83 ps setup margin on the
+ASAP7 slow corner. Layout figures are from the routed block at full size, at
+the slow (WC) and fast (BC) corners.
 
 | Result | Requirement | Measured | Make target |
 |---|---|---|---|
-| Latency, (128,64), 1,024 patterns, stop off | ≤ 640 cycles | 516 cycles worst, 1,000 frames (``accept_ebch128_full_*``) | make test |
+| Latency, (128,64), 1,024 patterns, stop off | ≤ 640 cycles | 514 cycles worst, 1,000 frames (``accept_ebch128_full_*``) | make test |
 | Sustained rate, (128,64), 1,024 patterns, stop off | ≤ 300 cycles a frame | 257.0 cycles a frame | make test |
-| Latency and rate with continuous APB memory reads | ≤ 640, ≤ 300 | 532 cycles, 264.3 cycles a frame (``accept_ebch128_apb``) | make test |
+| Latency and rate with continuous APB memory reads | ≤ 640, ≤ 300 | 530 cycles, 264.3 cycles a frame (``accept_ebch128_apb``) | make test |
 | (128,64) results equal to the model | 3,000 frames, 1 to 5 dB | 3,000 of 3,000, random backpressure | make test |
-| Golay frame errors, 128 patterns, 3 dB, 20,000 frames | ≤ 1.05 times exhaustive ML | 250 against 247 (1.012) | make accept-ml |
-| Certified frames differing from exhaustive ML | 0 | 0 of 11,729 (Golay and (15,7,5), BGWG and GMD, B = 3, 4, 5) | make accept-ml |
-| Worst setup slack, whole design | ≥ 0 ps | +5.0 ps by the layout estimate, −55.4 ps with ideal clocks | make synth |
-| Worst setup slack, reduction loop alone | ≥ 0 ps | +38.0 ps by the layout estimate, +105.0 ps with ideal clocks | make synth TOP=hdo_gje_pivot |
-| Cells, flops and area | | 187,910 cells, 36,847 flops, 32,619 µm² | make synth |
+| Golay frame errors, 128 patterns, 3 dB, 20,000 frames | ≤ 1.05 times exhaustive ML | 250 against 247 with ML ties to the lowest message (1.0121), and against an expected 247.2 with ML ties broken at random (1.0115) | make accept-ml |
+| Certified frames differing from exhaustive ML | 0 | 0 of 15,189 (Golay and (15,7,5), BGWG and GMD, B = 3, 4, 5) | make accept-ml |
+| Worst setup slack after synthesis, whole design | ≥ 0 ps | 0.0 ps by the layout estimate, +75.1 ps with ideal clocks | make synth |
+| Worst setup slack, reduction loop alone | ≥ 0 ps | +298.0 ps by the layout estimate, +355.5 ps with ideal clocks | make synth TOP=hdo_gje_pivot |
+| Cells, flops and area after synthesis | | 180,909 cells, 31,564 flops, 30,994 µm² (187,910, 36,847 and 32,619 µm² with the candidate codewords in the metric and stop pipelines) | make synth |
+| Worst setup slack, routed, WC and BC | ≥ 0 ps | +164.8 ps and +759.1 ps, no negative path | make pnr |
+| Worst hold slack, routed, WC and BC | ≥ 0 ps | +47.0 ps and +12.8 ps, no negative path | make pnr |
+| Routing | Every net, no DRC violation | 0 of 205,697 nets unrouted, 0 router DRC violations, 199,142 cells and 3 macros, 47.2 % utilization | make pnr |
+| Routed netlist against the RTL | Proved equal | Equivalent on 771 compare points (outputs and macro pins) | make pnr (make equiv) |
+| Synthesized netlist, Golay case with backpressure | Passes | ``golay_bgwg``, 100 of 100 results | make pnr (make gate-test) |
+| Synthesized netlist from X | Every control output known out of reset | Both streams' valid and ready, TLAST, PREADY, PSLVERR and IRQ known from reset on | make pnr (make gate-test) |
 | Ranking time, 128 symbols | about 70 cycles | 71 cycles | make test (rank unit test) |
 | Reduction time | one column a cycle | columns processed plus 6 cycles | make test (reduction unit test) |
 | Line and branch coverage | ≥ 90 % | 100.0 % of lines, 100.0 % of branches, 23 points excluded with reasons | make coverage |
-| Cover points hit | All | 20 of 20 | make coverage |
-| Mutants | 30 drawn, at most 2 waived | 28 killed, 1 proved equivalent, 1 waived | make mutants |
-| Proofs at NMAX = 16, KMAX = 8 | Ranking, reduction, job flow | Reduction and job flow unbounded; ranking bounded for job lengths 1 to 3 only | make formal |
+| Cover points hit | All | 22 of 22 | make coverage |
+| Mutants | 30 drawn, at most 2 waived | 28 killed, 1 proved equivalent, 1 waived (30 rows) | make mutants |
+| Proofs at NMAX = 16, KMAX = 8 | Ranking, reduction, job flow | Reduction and job flow unbounded; ranking bounded for job lengths 1 to 4 only | make formal |
+
+The layout run stands for the whole block at full size, with no reduced
+configuration. It was made on the release RTL before a comment in hdo_rank.sv
+was reworded.
+
+The certifications of each stop rule at 1, 3 and 5 dB, out of 600 frames a
+point, are given in the following table (``make accept-ml``).
+
+| Code and rule | B = 3 | B = 4 | B = 5 |
+|---|---|---|---|
+| Golay, BGWG | 237, 435, 582 | 267, 498, 583 | 290, 504, 578 |
+| Golay, GMD | 0, 0, 1 | 0, 0, 1 | 0, 0, 2 |
+| (15,7,5), BGWG | 261, 450, 560 | 293, 469, 569 | 300, 490, 580 |
+| (15,7,5), GMD | 0, 6, 15 | 0, 1, 21 | 2, 6, 23 |
 
 Each unit synthesized alone gives the figures in the following table
 (``make synth TOP=<unit>``). Unit runs charge a fifth of the period as delay on
@@ -99,14 +130,14 @@ every input and output, including those that a flop drives in the full design.
 
 | Unit | Slack, layout estimate | Slack, ideal clocks | Cells | Flops |
 |---|---|---|---|---|
-| hdo_ingest | +33.0 ps | +118.2 ps | 7,124 | 2,010 |
-| hdo_rank | +17.0 ps | +36.0 ps | 17,496 | 4,075 |
-| hdo_gje | +62.0 ps | −15.2 ps | 54,515 | 9,778 |
-| hdo_reenc | +68.0 ps | +170.0 ps | 34,136 | 7,182 |
-| hdo_cand | +29.0 ps | +363.9 ps | 27,351 | 1,111 |
-| hdo_metric | +27.0 ps | +51.4 ps | 21,820 | 4,487 |
-| hdo_stop | +59.0 ps | +36.6 ps | 31,457 | 6,255 |
-| hdo_ctrl | +115.0 ps | +102.1 ps | 9,781 | 2,162 |
+| hdo_ingest | +2.0 ps | +124.9 ps | 7,379 | 2,060 |
+| hdo_rank | +67.0 ps | +79.1 ps | 17,782 | 4,087 |
+| hdo_gje | +110.0 ps | +164.7 ps | 54,731 | 9,846 |
+| hdo_reenc | +83.0 ps | +134.0 ps | 34,136 | 7,187 |
+| hdo_cand | +2.0 ps | +161.2 ps | 27,797 | 1,254 |
+| hdo_metric | +2.0 ps | +38.1 ps | 15,020 | 2,328 |
+| hdo_stop | +35.0 ps | +346.5 ps | 28,319 | 3,115 |
+| hdo_ctrl | +107.0 ps | +130.7 ps | 9,814 | 2,162 |
 
 The pattern budget of each code, chosen against a loss of 1 % of the coding
 gain of the full table (thesis section 3.2), is given in the following table.
@@ -121,16 +152,19 @@ gain of the full table (thesis section 3.2), is given in the following table.
 ## 5 Known issues
 
 The known issues are listed in the following table. No test in the suite
-fails, so dv/known_failures.txt is empty.
+fails, so dv/known_failures.txt is empty. None of them is a data corruption or
+a hang.
 
 | Issue | Reason |
 |---|---|
-| Layout, routed timing at both corners, equivalence of the routed netlist and the netlist test from X are not yet run | make pnr is not yet built |
-| Whole-design slack with ideal clocks is −55.4 ps, and hdo_gje alone −15.2 ps | The worst whole-design path is the select of the ranking's suffix-sum step, which drives 256 multiplexers before buffering; the layout estimate, which includes repair, meets in every run |
-| 36,847 flops against about 25,000 in the plan | Pipeline copies of the four 128-bit candidate codewords in the metric and stop units |
+| The ranking proof covers job lengths 1 to 4 of 16 | Longer jobs gave no verdict as bounded checks, and k-induction with invariants on the histogram, suffix sums and placement gave no verdict in 25 minutes. The ranking checker covers every length in simulation |
+| Synthesis meets by the layout estimate with no margin (0.0 ps, codeword rebuild of the stop unit), and hdo_cand, hdo_metric and hdo_ingest alone by 2.0 ps | The routed block meets with +164.8 ps at WC |
+| Hold slack at BC is +12.8 ps, and BC times the RAM macros with their single Liberty corner | The platform gives the macros one timing corner only |
+| DRC is the router's count only | No separate DRC or LVS deck was run on the GDS |
+| The equivalence proof runs with the control rule off, so glitches on clock and clear nets are not checked | With the rule on, the checker gives no answer on the reset synchronizer's last flop |
+| The netlist testbench (dv/gate) is not part of make lint | It compiles only against a synthesized netlist and the kit's cell models |
+| 31,564 flops against about 25,000 in the plan | The candidate codewords are gone from the metric and stop pipelines; the remaining difference was not broken down further |
 | (128,64) is not shown to be within a loss of ML | Exhaustive ML is out of reach and the lower bound on ML errors is too weak, so the sizing keeps the full table |
-| GMD almost never certifies between 1 and 5 dB at the quantizer scale | The GMD cases add frames at 9 to 13 dB so that the stop path is exercised |
-| The near-ML figure depends on the ML tie rule | Ties go to the lowest message; counting every tie against the sent word as an ML success gives 234 errors and a ratio of 1.068 |
-| ``abort_sweep`` accepts either the decoded or the aborted result for jobs near the abort | Which jobs an abort reaches depends on timing that the ports do not show; ``abort_stages`` checks the stage-controlled aborts exactly |
-| The ranking proof covers job lengths 1 to 3 of 16 | Length 4 took 30 minutes and longer jobs gave no verdict, as bounded checks and as k-induction; the ranking checker covers every length in simulation |
-| No test of an ECC event meeting a clearing write or a generator event in the same cycle, nor of 32-bit counter wrap | Not yet written |
+| GMD seldom certifies between 1 and 5 dB, even on the frame's largest magnitude | At the quantizer scale the largest magnitude is at or near 31 in most frames; the GMD cases add frames at 7 to 13 dB so that the stop path is exercised |
+| The near-ML figure depends on the ML tie rule | Counting every tie against the sent word as an ML success gives 234 errors and a ratio of 1.068 |
+| ``abort_sweep`` and ``abort_ecc_commit`` accept either the decoded or the aborted result for jobs near the abort | Which jobs an abort reaches depends on timing that the ports do not show; ``abort_stages`` checks the stage-controlled aborts exactly |
