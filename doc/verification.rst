@@ -1074,7 +1074,7 @@ The proofs check the following properties at NMAX = 16 and KMAX = 8.
 only. Length 4 took 30 minutes on the word-level engine and 154 s on the SMT
 engine, which it now uses. Lengths 5 to 16 gave no verdict within the time
 tried, either as bounded checks per length (lengths 8 and 16 on the SMT engine
-for over 30 minutes) or as one k-induction task with the length free. A
+for 45 minutes) or as one k-induction task with the length free. A
 k-induction with helper invariants on the histogram, the suffix sums, the
 placement stages and the banks, with the order of the reference ranks taken as
 an assumption, gave no verdict after 25 minutes with Bitwuzla and 15 minutes

@@ -157,7 +157,7 @@ a hang.
 
 | Issue | Reason |
 |---|---|
-| The ranking proof covers job lengths 1 to 4 of 16 | Longer jobs gave no verdict as bounded checks, and k-induction with invariants on the histogram, suffix sums and placement gave no verdict in 25 minutes. The ranking checker covers every length in simulation |
+| The ranking proof covers job lengths 1 to 4 of 16 | Lengths 8 and 16 gave no verdict in 45 minutes as bounded checks, and k-induction with invariants on the histogram, suffix sums and placement gave no verdict in 25 minutes. The ranking checker covers every length in simulation |
 | Synthesis meets by the layout estimate with no margin (0.0 ps, codeword rebuild of the stop unit), and hdo_cand, hdo_metric and hdo_ingest alone by 2.0 ps | The routed block meets with +164.8 ps at WC |
 | Hold slack at BC is +12.8 ps, and BC times the RAM macros with their single Liberty corner | The platform gives the macros one timing corner only |
 | DRC is the router's count only | No separate DRC or LVS deck was run on the GDS |
