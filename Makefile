@@ -19,9 +19,13 @@ TOP          ?= hdo_top
 TEST_TIMEOUT ?= 900
 SYN_THREADS  ?= 2
 
-RTL_LIST   ?= rtl/hdo.f
+DECODER_LIST ?= rtl/hdo.f
+GRAND_LIST   ?= rtl/hdo_grand.f
+RTL_LIST     ?= $(if $(filter hdo_grand%,$(TOP)),$(GRAND_LIST),$(DECODER_LIST))
 TB_LIST    ?= dv/tb/tb.f
 TB_TOP     ?= tb_top
+GRAND_TB_LIST ?= dv/tb_grand/tb.f
+GRAND_TB_TOP  ?= tb_grand_top
 UNIT_DIR   ?= dv/unit
 CASE_DIR   ?= dv/tests/cases
 MODEL_DIR  ?= dv/model/tests
@@ -32,11 +36,14 @@ GEN_CASES  ?= python3 -m dv.model.gen_cases && python3 -m dv.model.gen_accept &&
 UNITS := $(sort $(patsubst $(UNIT_DIR)/%/tb.f,%,$(wildcard $(UNIT_DIR)/*/tb.f)))
 ALL_CASES := $(sort $(patsubst $(CASE_DIR)/%/stim.txt,%,$(wildcard $(CASE_DIR)/*/stim.txt)))
 
+# The ORBGRAND block's cases sit one folder down and run on its own testbench
+GRAND_CASES := $(sort $(patsubst $(CASE_DIR)/%/stim.txt,%,$(wildcard $(CASE_DIR)/grand/*/stim.txt)))
+
 # Acceptance folders run under make test unless named in ACCEPT_ONLY, and
 # make accept runs them alone
 ACCEPT_CASES := $(filter accept_% corner_%,$(ALL_CASES))
 ACCEPT_ONLY  ?=
-CASES        := $(filter-out $(ACCEPT_ONLY),$(ALL_CASES))
+CASES        := $(filter-out $(ACCEPT_ONLY),$(ALL_CASES) $(GRAND_CASES))
 
 .SECONDARY:
 
@@ -87,9 +94,12 @@ VERILATOR_LINT  := verilator --lint-only -Wall --timing
 SLANG_LINT      := slang --error-limit 0 -Wextra -Werror
 
 # top:file-list:waiver-set for every build
-LINT_BUILDS := hdo_top:$(RTL_LIST):rtl
+LINT_BUILDS := hdo_top:$(DECODER_LIST):rtl hdo_grand_top:$(GRAND_LIST):rtl
 ifneq ($(wildcard $(TB_LIST)),)
 LINT_BUILDS += $(TB_TOP):$(TB_LIST):tb
+endif
+ifneq ($(wildcard $(GRAND_TB_LIST)),)
+LINT_BUILDS += $(GRAND_TB_TOP):$(GRAND_TB_LIST):tb
 endif
 LINT_BUILDS += $(foreach unit,$(UNITS),tb_$(unit):$(UNIT_DIR)/$(unit)/tb.f:tb)
 
@@ -125,14 +135,22 @@ lint:
 # -----------------------------------------------------------------------------
 ELAB_DIR := $(BUILD)/elab
 
+ELAB_BUILDS := hdo_top:$(DECODER_LIST) hdo_grand_top:$(GRAND_LIST)
+
 elab:
 	@rm -rf $(ELAB_DIR)
-	@mkdir -p $(ELAB_DIR)
-	@rc=0; \
-	$(call elab_run,$(ELAB_DIR)/record.json,hdo_top,$(RTL_LIST)) \
-	  > $(ELAB_DIR)/stdout.log 2> $(ELAB_DIR)/stderr.log || rc=$$?; \
-	$(ELAB_CHECK) --record $(ELAB_DIR)/record.json --exit-code $$rc \
-	  --log $(ELAB_DIR)/stdout.log --log $(ELAB_DIR)/stderr.log
+	@failed=0; \
+	for build in $(ELAB_BUILDS); do \
+	  IFS=: read -r top list <<< "$$build"; \
+	  dir=$(ELAB_DIR)/$$top; mkdir -p $$dir; \
+	  echo "elab $$top"; \
+	  rc=0; \
+	  $(call elab_run,$$dir/record.json,$$top,$$list) \
+	    > $$dir/stdout.log 2> $$dir/stderr.log || rc=$$?; \
+	  $(ELAB_CHECK) --record $$dir/record.json --exit-code $$rc \
+	    --log $$dir/stdout.log --log $$dir/stderr.log || failed=1; \
+	done; \
+	exit $$failed
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -172,7 +190,7 @@ test-run: $(TEST_RESULTS)
 
 # Compile one testbench without running it: TB=<unit> or TB=top
 sim-build:
-	@$(if $(filter top,$(TB)),$(call sim_compile,$(TB_LIST),$(TB_TOP)),$(call sim_compile,$(UNIT_DIR)/$(TB)/tb.f,tb_$(TB)))
+	@$(if $(filter top,$(TB)),$(call sim_compile,$(TB_LIST),$(TB_TOP)),$(if $(filter grand,$(TB)),$(call sim_compile,$(GRAND_TB_LIST),$(GRAND_TB_TOP)),$(call sim_compile,$(UNIT_DIR)/$(TB)/tb.f,tb_$(TB))))
 
 # Plusargs of a case: its plusargs.txt without comment lines
 case_args = +case=$(CASE_DIR)/$(1) \
@@ -206,6 +224,15 @@ $(RESULTS)/top/%.rc:
 	  $(call run_logged,$@,$(call sim_run,$(TB_LIST),$(TB_TOP),hdo_top,$(call case_args,$*))); \
 	fi
 
+$(RESULTS)/top/grand/%.rc:
+	@mkdir -p $(@D)
+	@echo "test top/grand/$*"
+	@if [ ! -f $(GRAND_TB_LIST) ]; then \
+	  echo "$(GRAND_TB_LIST) not found" > $(@:.rc=.log); echo 2 > $@; \
+	else \
+	  $(call run_logged,$@,$(call sim_run,$(GRAND_TB_LIST),$(GRAND_TB_TOP),hdo_grand_top,$(call case_args,grand/$*))); \
+	fi
+
 else ifeq ($(TEST_SIM),verilator)
 
 # One binary for each testbench, built once and run for every case
@@ -216,7 +243,7 @@ VERILATOR_COVERAGE ?=
 VERILATOR_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 BIN_DIR            := $(RESULTS)/bin
 
-tb_list = $(if $(filter $(TB_TOP),$(1)),$(TB_LIST),$(UNIT_DIR)/$(patsubst tb_%,%,$(1))/tb.f)
+tb_list = $(if $(filter $(TB_TOP),$(1)),$(TB_LIST),$(if $(filter $(GRAND_TB_TOP),$(1)),$(GRAND_TB_LIST),$(UNIT_DIR)/$(patsubst tb_%,%,$(1))/tb.f))
 
 $(BIN_DIR)/%.rc:
 	@mkdir -p $(@D)
@@ -251,6 +278,11 @@ $(RESULTS)/top/%.rc: $(BIN_DIR)/$(TB_TOP).rc
 	@echo "test top/$*"
 	@$(call run_binary,$@,$(TB_TOP),$(call case_args,$*))
 
+$(RESULTS)/top/grand/%.rc: $(BIN_DIR)/$(GRAND_TB_TOP).rc
+	@mkdir -p $(@D)
+	@echo "test top/grand/$*"
+	@$(call run_binary,$@,$(GRAND_TB_TOP),$(call case_args,grand/$*))
+
 endif
 
 # -----------------------------------------------------------------------------
@@ -263,13 +295,16 @@ COV_DIR        := $(BUILD)/coverage
 COV_FLAGS      := --coverage-line --coverage-user
 COV_EXCLUSIONS := dv/cover/exclusions.tsv
 COV_TARGET     ?= 90
+COV_UNITS      := $(filter-out grand_%,$(UNITS))
+COV_CASES      := $(filter-out grand/%,$(CASES))
 
 coverage:
 	@rm -rf $(COV_DIR)
 	@$(MAKE) --no-print-directory -j$(JOBS) TEST_SIM=verilator RESULTS=$(COV_DIR) \
-	  VERILATOR_COVERAGE="$(COV_FLAGS)" test-run
+	  VERILATOR_COVERAGE="$(COV_FLAGS)" UNITS="$(COV_UNITS)" CASES="$(COV_CASES)" test-run
 	@rc=0; \
-	$(RESULTS_CMD) --dir $(COV_DIR) || rc=1; \
+	python3 dv/run/results.py --known $(KNOWN_LIST) --units "$(COV_UNITS)" --cases "$(COV_CASES)" \
+	  --case-dir $(CASE_DIR) --dir $(COV_DIR) || rc=1; \
 	databases=$$(find $(COV_DIR)/unit $(COV_DIR)/top -name '*.dat' 2> /dev/null | sort); \
 	if [ -z "$$databases" ]; then echo "coverage: no coverage database written"; exit 1; fi; \
 	verilator_coverage --write $(COV_DIR)/merged.dat $$databases; \

@@ -7,8 +7,9 @@
 // ---------------------------------------------------------------------------
 // hdo_pkg
 // ---------------------------------------------------------------------------
-// The package holds every shared size, and a unit testbench reads only some.
+// The packages hold every shared size, and a unit testbench reads only some.
 lint_off -rule UNUSEDPARAM -file "*rtl/hdo_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/hdo_grand_pkg.sv"
 
 // pat_ecc_t.double names the uncorrectable flag. The clash with the C++
 // keyword is renamed inside Verilator's own model and is not visible.

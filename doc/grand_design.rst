@@ -1,0 +1,195 @@
+==============================
+hdo_grand design description
+==============================
+
+1 Design
+========
+
+hdo_grand is built as a front end that ranks and gathers one frame while a
+search unit works on the older frame. Every frame passes four phases. Ingest
+splits sign from magnitude and counts the ranking histogram as the beats
+arrive. Ranking forms the level offsets and then places eight positions a
+cycle. Gather reads the slot's columns in step with placement, checks them,
+forms s0 and keeps the columns of ranks 1 to min(n, 127) in a bank indexed by
+rank. The search walks the heads in order, one a cycle, and tests all 256
+tails of each head in the same pipeline beat.
+
+The units are listed in the following table.
+
+===================  ===================================================  ==========================
+Unit                 Job                                                  State it owns
+===================  ===================================================  ==========================
+hdo_grand_ingest     Stream input, job word, sign and magnitude split,    Two symbol banks
+                     saturated count, frame and configuration checks,
+                     histogram beats
+hdo_grand_rank       Histogram, level offsets, placement of 8 positions   Histogram and offsets
+                     a cycle, row reads of the column memory
+hdo_grand_gather     SECDED check, masking of positions ≥ n, s0, column   Two column banks,
+                     and permutation banks by rank, ECC events            syndromes, permutations
+hdo_grand_search     Head enumeration, head syndromes, 256-way tail       Enumerator, best record
+                     test, best guess
+hdo_grand_ctrl       APB4 registers, column memory, admission, abort,     Job table, RAM, result
+                     error log, interrupt, codeword rebuild, result       FIFO
+                     FIFO and stream
+hdo_grand_top        Wiring and bound checkers                            None
+===================  ===================================================  ==========================
+
+The control unit is split into a register file (hdo_grand_ctrl_regs), the
+column memory (hdo_grand_ctrl_mem), a sequencer (hdo_grand_ctrl_seq) and a
+result file (hdo_grand_ctrl_result). The reset synchronizer, the RAM wrapper
+and its model, the SECDED codec and the delay line are the decoder's leaf
+modules, shared unchanged. The RAM wrapper maps the 64 x 312-bit column memory
+onto two 64 x 256-bit macros of the PDK.
+
+The ranking unit of this block is its own module, built on the design of the
+decoder's ranking unit. A shared unit would need a histogram source, a lane
+count, an order and a memory read port that the decoder does not have, and
+each would be a parameter branch inside a unit whose proofs and timing are
+closed, so the two are kept apart.
+
+2 Tokens and banks
+==================
+
+A job travels from unit to unit as a token (grand_token_t in hdo_grand_pkg)
+with its context, job word, slot parameters, saturation limit, saturated count
+and error cause. A job that already has a cause passes the later units without
+work and still returns one result in job order. The context alternates at
+every admission, and a job is admitted only when fewer than two are in flight,
+so the context of a new job is free: its previous job has committed its
+result.
+
+The banks of a context are written by one unit and read later by others, as
+given in the following table.
+
+=================  ===============  ===============================  ==============================
+Bank               Writer           Readers                          Held until
+=================  ===============  ===============================  ==============================
+Hard decisions     Ingest           Gather (s0), result (rebuild)    Next admission of the context
+Magnitudes         Ingest           Ranking (placement)              Next admission of the context
+Columns by rank    Gather           Search                           Next gather of the context
+s0                 Gather           Search                           Next gather of the context
+Permutation        Gather           Result (rebuild)                 Next gather of the context
+=================  ===============  ===============================  ==============================
+
+A bank is cleared or fully rewritten for each job. The column and permutation
+entries of ranks above n are not rewritten and hold an older job's values,
+which is harmless because the search reads no rank above min(n, LIM) and the
+rebuild none above LW.
+
+3 Front end
+===========
+
+The front end is one job at a time. Ingest presents the eight magnitudes of
+every in-frame beat to the ranking unit, which adds them to 32 level counts
+while the frame arrives. When the token arrives the offsets are formed as an
+exclusive prefix sum over the levels below each level. Placement then reads
+eight magnitudes a cycle from the symbol bank and gives each position the
+offset of its level plus the number of earlier positions of the same level,
+updating the offsets as it goes, so positions of equal magnitude keep their
+order.
+
+Placement and gather run in lockstep. Before placement starts, ranking claims
+the column memory, and the memory starts no APB access while the claim is
+held. Ranking then requests rows 0 to ceil(n/8) − 1 on consecutive cycles, and
+each row arrives at gather exactly two cycles later, in the same cycle as the
+ranks of its eight positions. Gather checks the eight columns, masks positions
+at or above n, XORs the columns with hd = 1 into s0 and writes the columns and
+positions of ranks up to min(n, 127) into the context's banks, eight writes a
+cycle. After the last row the token goes to the search with the code-memory
+cause when a column was uncorrectable.
+
+4 Search
+========
+
+4.1 Head enumeration
+--------------------
+
+The enumerator holds the parts of the current head, largest first, and emits
+one head a cycle in head order: by weight, then lexicographically. Within a
+weight the successor is found for every level in parallel from the closed form
+of the plan: the smallest value above the current part that still leaves a
+completion of the remainder by smaller distinct parts of at least 9. The
+deepest level that can grow wins, and the levels below it are refilled with
+the minimal completion of what remains, the lexicographically smallest set of
+distinct parts from 9 up with that sum. The minimal completion depends on the
+sum alone, so it is a constant table over 0 to 127. When no level can grow, the
+next weight starts at its minimal completion, and a weight whose minimal
+completion has a part above min(n, LIM) has no head.
+
+The weight-major order matters for speed. A walk that is lexicographic over
+all weights reaches head (18) only after 314 heads at LIM = 64, while the
+weight-major walk reaches it after 10.
+
+4.2 Head syndromes and tails
+----------------------------
+
+The head syndrome is s0 XOR the bank columns of its parts. Each level has its
+own read port, and a part on level l is at most (127 − l(l−1)/2)/l, so the
+deeper levels read only a short range of the bank. The XOR tree is pipelined
+after the enumerator and holds no loop.
+
+Once per job the search forms the 16 syndromes L_u of the subsets of ranks 1 to
+4 and the 16 syndromes U_v of the subsets of ranks 5 to 8. For a head syndrome
+s the guess (head, t) with t = u + 16v matches when s XOR U_v equals L_u, so the
+256 tails are 256 compares of r bits. The tails are wired in the order of
+(w(t), t), so the first hit of a priority encoder is the head's best tail, and
+the limit test W + w(t) ≤ LIM is a prefix of that order.
+
+4.3 Best guess and bound
+------------------------
+
+The head's best replaces the job's best only when its LW is strictly lower.
+Heads arrive in head order, so a tie keeps the earlier head. The enumerator
+stops when the next weight exceeds b = min(LIM, LWbest − 1).
+
+b reaches the enumerator some cycles after the match that lowered it, so a few
+heads beyond the final bound can still be emitted. Such a head has a weight of
+at least LWbest, and every guess under it has LW ≥ W ≥ LWbest, so it cannot
+replace the best, which needs a strictly lower LW. The lag therefore changes
+the search time by a few cycles and never the result.
+
+The search ends when the enumerator has no head left within the bound and the
+pipeline is empty. The record holds the best head's parts, its tail index, LW
+and HW, or no match.
+
+5 Results
+=========
+
+The result file takes a record only when the result FIFO has room for a whole
+result. It rebuilds the codeword from the hard decisions and the positions of
+the guess's ranks, at most nine head parts and eight tail ranks, as a pipelined
+OR of one-hot masks XORed into hd, and commits the status word and the
+codeword beats. Error and aborted results are a status word alone.
+
+6 Timing
+========
+
+The block runs at 600 MHz on the ASAP7 slow corner. The only one-cycle loop of
+the search is the enumerator's successor, whose inputs are registered per level
+so that the loop is a few 7-bit compares and multiplexers. Every other stage
+of the search, the 256 compares and the priority encoder included, is
+pipelined. The histogram adds per-level increments formed from lane matches,
+and the prefix sum takes at most two adders a cycle, as in the decoder's
+ranking unit.
+
+7 Latency budget
+================
+
+The budget at n = 256, from the later of the last input beat and the end of the
+older job's search to the last result beat, is given in the following table.
+The cycle counts of each unit are measured by ``make test`` and given in the
+README.
+
+==========================================  ===================
+Step                                        Cycles
+==========================================  ===================
+Last beat to the token at ranking           about 4
+Prefix sum, claim and first read            about 4
+Placement and gather of 32 rows             32 + about 4
+Search                                      H + about 12
+Rebuild and commit                          about 6
+Five result beats                           5
+Total                                       about 67 + H
+==========================================  ===================
+
+The target is 200 + H, which leaves room for an older result ahead in the FIFO.
