@@ -1,0 +1,5 @@
+rtl/hdo_pkg.sv
+rtl/hdo_grand_pkg.sv
+rtl/hdo_grand_rank.sv
+rtl/sva/hdo_grand_rank_chk.sv
+dv/unit/grand_rank/tb_grand_rank.sv
