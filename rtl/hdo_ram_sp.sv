@@ -55,6 +55,33 @@ module hdo_ram_sp #(
         .clk    (clk),
         .ce_in  (ce)
     );
+  end else if (WORDS == SLOT_MACRO_WORDS && BITS > SLOT_MACRO_BITS &&
+               BITS <= 2 * SLOT_MACRO_BITS) begin : g_slot_macro_pair
+    logic [2*SLOT_MACRO_BITS-1:0] macro_wdata;
+    logic [2*SLOT_MACRO_BITS-1:0] macro_rdata;
+
+    assign macro_wdata = (2 * SLOT_MACRO_BITS)'(wdata);
+    assign rdata       = macro_rdata[BITS-1:0];
+
+    // Low bits
+    fakeram7_64x256 u_macro_low (
+        .rd_out (macro_rdata[SLOT_MACRO_BITS-1:0]),
+        .addr_in(addr),
+        .we_in  (we),
+        .wd_in  (macro_wdata[SLOT_MACRO_BITS-1:0]),
+        .clk    (clk),
+        .ce_in  (ce)
+    );
+
+    // High bits, zero-padded
+    fakeram7_64x256 u_macro_high (
+        .rd_out (macro_rdata[2*SLOT_MACRO_BITS-1:SLOT_MACRO_BITS]),
+        .addr_in(addr),
+        .we_in  (we),
+        .wd_in  (macro_wdata[2*SLOT_MACRO_BITS-1:SLOT_MACRO_BITS]),
+        .clk    (clk),
+        .ce_in  (ce)
+    );
   end else begin : g_no_macro
     $error("hdo_ram_sp: no macro for %0d x %0d", WORDS, BITS);
   end
