@@ -70,7 +70,7 @@ def unit_results(directory, units):
 
 def case_results(directory, cases, case_dir):
     for case in cases:
-        names = {case, os.path.join(case_dir, case)}
+        names = {case, os.path.join(case_dir, case), os.path.basename(case)}
         pattern = re.compile(r"^CASE (\S+) (PASS|FAIL)\b")
 
         def is_pass(line):
