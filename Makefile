@@ -31,7 +31,8 @@ CASE_DIR   ?= dv/tests/cases
 MODEL_DIR  ?= dv/model/tests
 KNOWN_LIST ?= dv/known_failures.txt
 GEN_CASES  ?= python3 -m dv.model.gen_cases && python3 -m dv.model.gen_accept && \
-              python3 -m dv.model.gen_faults && python3 -m dv.model.gen_ml
+              python3 -m dv.model.gen_faults && python3 -m dv.model.gen_ml && \
+              python3 -m dv.model.grand.cases
 
 UNITS := $(sort $(patsubst $(UNIT_DIR)/%/tb.f,%,$(wildcard $(UNIT_DIR)/*/tb.f)))
 ALL_CASES := $(sort $(patsubst $(CASE_DIR)/%/stim.txt,%,$(wildcard $(CASE_DIR)/*/stim.txt)))

@@ -154,9 +154,14 @@ Beat       Content                       Note
 1 + b      Codeword[64b+63:64b]          Zero above bit n−1, TLAST on the last
 =========  ============================  ========================================
 
-The result FIFO holds two whole results. A job whose result cannot be committed
-because the FIFO is full stays in flight, so while ``m_axis_tready`` is low,
+The result FIFO holds two whole results, whatever their length. A record is
+taken from the search only while fewer than two results are held in the FIFO
+or being rebuilt. A job whose result cannot be committed because the FIFO is
+full stays in flight, so while ``m_axis_tready`` is low,
 admission stops as soon as the rule of section 3.3 is no longer met.
+
+Once the search has delivered a job's record, the last beat of its result
+leaves within 12 cycles while ``m_axis_tready`` is held high.
 
 4.2 Status word
 ---------------
@@ -371,6 +376,8 @@ transfer, so a read that meets an event may or may not include it.
 * SLOTx_GEOM can be written only while the slot is disabled. Other writes get
   PSLVERR and change nothing. ENABLE can be written at any time and affects only
   jobs admitted afterwards.
+* STATUS.JOBS is the number of jobs in flight. An aborted job stays in flight
+  until its aborted result is committed.
 * STATUS.SLOTx_GATHER is set from the admission of a job on that slot without a
   configuration error until its gather has finished, and is cleared by an
   abort.
@@ -455,7 +462,10 @@ is kept. The gather of an aborted job stops, and columns not yet read log no ECC
 event. STATUS.ABORT_PENDING is set until the last aborted result is committed,
 then ABORT_DONE is raised and admission resumes. A second abort while one is
 pending changes nothing. An abort with no job in flight completes one cycle
-after the CONTROL write.
+after the CONTROL write, and with ``m_axis_tready`` held high every abort
+completes within 11 cycles of the CONTROL write. A job whose record has left
+the search but whose result is still being rebuilt is in flight, so it gets an
+aborted result.
 
 11 Reset
 ========
