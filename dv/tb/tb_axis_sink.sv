@@ -5,7 +5,9 @@
 module tb_axis_sink
   import hdo_pkg::*;
   import tb_top_pkg::*;
-(
+#(
+    parameter int RESULT_BEATS = MaxResultBeats
+) (
     input logic        clk,
     input logic        rst_n,
     input int unsigned seed,
@@ -17,23 +19,23 @@ module tb_axis_sink
     input  logic              tlast,
 
     // One pulse per collected result
-    output logic                                         result_valid,
-    output int unsigned                                  result_beats,
-    output logic                                         result_last,
-    output logic        [MaxResultBeats-1:0][BEAT_W-1:0] result_words,
-    output logic                                         beat_accepted
+    output logic                                       result_valid,
+    output int unsigned                                result_beats,
+    output logic                                       result_last,
+    output logic        [RESULT_BEATS-1:0][BEAT_W-1:0] result_words,
+    output logic                                       beat_accepted
 );
 
-  longint unsigned                                  random_state;
-  int unsigned                                      beats;
-  logic            [MaxResultBeats-1:0][BEAT_W-1:0] words;
+  longint unsigned                                random_state;
+  int unsigned                                    beats;
+  logic            [RESULT_BEATS-1:0][BEAT_W-1:0] words;
 
   // Hold control. The sequencer sets the limit, and only the process below
   // counts accepted beats, so each variable has one writer.
-  bit                                               hold = 0;
-  longint unsigned                                  hold_limit = 0;
-  longint unsigned                                  beats_taken = 0;
-  longint unsigned                                  taken_next;
+  bit                                             hold = 0;
+  longint unsigned                                hold_limit = 0;
+  longint unsigned                                beats_taken = 0;
+  longint unsigned                                taken_next;
 
   assign beat_accepted = tvalid && tready;
   assign taken_next    = beats_taken + longint'(beat_accepted);
@@ -73,7 +75,7 @@ module tb_axis_sink
     end else begin
       result_valid <= 1'b0;
       if (tvalid && tready) begin
-        if (tlast || beats == MaxResultBeats - 1) begin
+        if (tlast || beats == RESULT_BEATS - 1) begin
           result_valid <= 1'b1;
           result_beats <= beats + 1;
           result_last <= tlast;

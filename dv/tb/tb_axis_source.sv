@@ -5,27 +5,30 @@
 module tb_axis_source
   import hdo_pkg::*;
   import tb_top_pkg::*;
-(
+#(
+    parameter int  USER_W = TUSER_W,
+    parameter type BEAT_T = beat_t
+) (
     input logic        clk,
     input logic        rst_n,
     input int unsigned seed,
     input int unsigned gap_percent,
 
-    output logic               tvalid,
-    input  logic               tready,
-    output logic [ BEAT_W-1:0] tdata,
-    output logic               tlast,
-    output logic [TUSER_W-1:0] tuser,
+    output logic              tvalid,
+    input  logic              tready,
+    output logic [BEAT_W-1:0] tdata,
+    output logic              tlast,
+    output logic [USER_W-1:0] tuser,
 
     output logic idle
 );
 
-  beat_t           queue            [$];
+  BEAT_T           queue            [$];
   longint unsigned random_state;
   longint unsigned presented = 0;
   longint unsigned prompt_until = 0;
 
-  function automatic void queue_beat(input beat_t beat);
+  function automatic void queue_beat(input BEAT_T beat);
     queue.push_back(beat);
   endfunction
 
