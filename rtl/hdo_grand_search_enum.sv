@@ -148,139 +148,346 @@ module hdo_grand_search_enum
   localparam open_table_t SPREAD_OPEN = spread_open(SPREAD_LEAST);
 
   // ---------------------------------------------------------------------------
+  // Level flags
+  // ---------------------------------------------------------------------------
+  // Each level holds, beside its part and rem, whether it can grow and which
+  // move it would take, so the one-cycle loop only picks the deepest growing
+  // level and selects precomputed next states.
+  localparam int CHOICES = LEVELS + 1;
+  localparam int MERGE = 0;
+  localparam int STEP = 1;
+  localparam int WEIGHTS = 1 << WEIGHT_W;
+
+  typedef struct packed {
+    logic [SPREAD:1][PART_W-1:0] least;
+    logic [SPREAD:1]             open;
+  } rem_info_t;
+
+  typedef struct packed {
+    logic               grow;
+    logic [CHOICES-1:0] choice;
+  } flags_t;
+
+  typedef struct packed {
+    logic [PART_W-1:0] part;
+    logic [PART_W-1:0] rem;
+    flags_t            flags;
+  } level_t;
+
+  typedef level_t [LEVELS-1:0] stack_t;
+  typedef stack_t [SUMS-1:0] stack_table_t;
+  typedef stack_t [WEIGHTS-1:0] weight_stack_table_t;
+  typedef rem_info_t [SUMS-1:0] info_table_t;
+  typedef rem_info_t [WEIGHTS-1:0] weight_info_table_t;
+
+  function automatic rem_info_t rem_info(logic [PART_W-1:0] rem);
+    rem_info_t info;
+    for (int j = 1; j <= SPREAD; j++) begin
+      info.least[j] = SPREAD_LEAST[j][rem];
+      info.open[j]  = SPREAD_OPEN[j][rem];
+    end
+    return info;
+  endfunction
+
+  // A level grows to the least value above its part that leaves a sum the
+  // levels below can still hold. Larger j gives the smaller value, so the
+  // last open j wins. Level l is given only the j that its lower levels can
+  // hold, since a tenth part would take the weight past 127.
+  function automatic flags_t level_flags(logic [PART_W-1:0] part, logic [PART_W-1:0] rem,
+                                         logic [PART_W-1:0] below, logic [ABOVE_W-1:0] above,
+                                         int level, rem_info_t info);
+    flags_t              flags;
+    logic   [PART_W-1:0] part_step;
+    logic                merge;
+    logic   [  SPREAD:1] fits;
+    logic   [  SPREAD:1] jump;
+    logic   [  SPREAD:1] pick;
+
+    part_step = part + PART_W'(1);
+    merge = part != 0 && below != 0 && ABOVE_W'(rem) < above;
+    for (int j = 1; j <= SPREAD; j++) begin
+      fits[j] = part != 0 && info.open[j] && j < LEVELS - level && int'(below) > least_sum(j) &&
+          ABOVE_W'(part_step) < above && ABOVE_W'(info.least[j]) < above;
+      jump[j] = info.least[j] > part_step;
+    end
+    for (int j = 1; j <= SPREAD; j++) begin
+      pick[j] = fits[j] && (fits >> j) == 0;
+    end
+
+    flags = '0;
+    if (fits == 0) begin
+      flags.grow          = merge;
+      flags.choice[MERGE] = merge;
+    end else begin
+      flags.grow = 1'b1;
+      for (int j = 1; j <= SPREAD; j++) begin
+        flags.choice[STEP+j] = pick[j] && jump[j];
+      end
+      flags.choice[STEP] = (pick & jump) == 0;
+    end
+    return flags;
+  endfunction
+
+  // Minimal completion of sum on levels first and below. The flags of the
+  // first level depend on the part above it and are left clear here.
+  function automatic stack_t fill_stack(int sum, int first);
+    stack_t fill;
+    logic [PART_W-1:0] below;
+    fill = '0;
+    for (int level = first; level < LEVELS; level++) begin
+      fill[level].part = FILL_PART[sum][level-first];
+      fill[level].rem  = FILL_REM[sum][level-first];
+    end
+    for (int level = first + 1; level < LEVELS; level++) begin
+      below = (level < LEVELS - 1) ? fill[level+1].rem : '0;
+      fill[level].flags = level_flags(
+          fill[level].part,
+          fill[level].rem,
+          below,
+          ABOVE_W'(fill[level-1].part),
+          level,
+          rem_info(
+              fill[level].rem)
+      );
+    end
+    return fill;
+  endfunction
+
+  // Lower levels after a jump of level grown by j further parts, by its rem
+  function automatic stack_t jump_stack(int rem, int grown, int j);
+    stack_t              fill;
+    logic   [PART_W-1:0] least;
+    logic   [PART_W-1:0] rest;
+    logic   [PART_W-1:0] below;
+    least = SPREAD_LEAST[j][rem];
+    rest = SPREAD_REST[j][rem];
+    fill = fill_stack(int'(rest), grown + 1);
+    below = (grown + 1 < LEVELS - 1) ? fill[grown+2].rem : '0;
+    fill[grown+1].flags =
+        level_flags(fill[grown+1].part, rest, below, ABOVE_W'(least), grown + 1, rem_info(rest));
+    return fill;
+  endfunction
+
+  function automatic stack_table_t jump_table(int grown, int j);
+    stack_table_t table_out;
+    for (int rem = 0; rem < SUMS; rem++) begin
+      table_out[rem] = SPREAD_OPEN[j][rem] ? jump_stack(rem, grown, j) : '0;
+    end
+    return table_out;
+  endfunction
+
+  // Lower levels after a step of level grown, by the rem of the level below
+  function automatic stack_table_t step_table(int grown);
+    stack_table_t table_out;
+    table_out[0] = '0;
+    for (int rem = 1; rem < SUMS; rem++) begin
+      table_out[rem] = fill_stack(rem - 1, grown + 1);
+    end
+    return table_out;
+  endfunction
+
+  function automatic info_table_t step_info();
+    info_table_t table_out;
+    table_out = '0;
+    for (int rem = 1; rem < SUMS; rem++) begin
+      table_out[rem] = rem_info(PART_W'(rem - 1));
+    end
+    return table_out;
+  endfunction
+
+  // Weights 1 to 8 have no head, so weight 0 is followed by 9
+  function automatic int start_sum_of(int weight_now);
+    logic [WEIGHT_W-1:0] following;
+    following = (weight_now == 0) ? WEIGHT_W'(HEAD_PART_MIN) : WEIGHT_W'(weight_now + 1);
+    return following[WEIGHT_W-1] ? LIM_MAX : int'(following[PART_W-1:0]);
+  endfunction
+
+  function automatic weight_stack_table_t start_table();
+    weight_stack_table_t table_out;
+    for (int weight_now = 0; weight_now < WEIGHTS; weight_now++) begin
+      table_out[weight_now] = fill_stack(start_sum_of(weight_now), 0);
+    end
+    return table_out;
+  endfunction
+
+  function automatic weight_info_table_t start_info();
+    weight_info_table_t table_out;
+    for (int weight_now = 0; weight_now < WEIGHTS; weight_now++) begin
+      table_out[weight_now] = rem_info(PART_W'(start_sum_of(weight_now)));
+    end
+    return table_out;
+  endfunction
+
+  localparam info_table_t STEP_INFO = step_info();
+  localparam weight_stack_table_t START_STACK = start_table();
+  localparam weight_info_table_t START_INFO = start_info();
+
+  // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  logic                             running;
-  logic                             head_ok;
-  logic [WEIGHT_W-1:0]              weight;
-  logic [  LEVELS-1:0][ PART_W-1:0] part;
-  logic [  LEVELS-1:0][ PART_W-1:0] rem;
-  logic [  LEVELS-1:0][ABOVE_W-1:0] above;
+  logic                  running;
+  logic                  head_ok;
+  logic   [WEIGHT_W-1:0] weight;
+  stack_t                stack;
 
-  logic                             in_bound;
+  // Copies of each rem, one per table that it indexes,
+  // keep the fan-out of these flops low. Copy 0 of a rem feeds the level's
+  // own moves, copy j the jump by j parts and the last copy the step of the
+  // level above.
+  localparam int COPIES = SPREAD + 2;
+  logic [LEVELS-1:0][COPIES-1:0][PART_W-1:0] rem_copy;
+
+  logic                                      in_bound;
 
   // A small cap leaves the top weights without heads, so the walk also ends
   // above the heaviest head instead of stepping through them.
-  assign in_bound    = weight < bound && weight <= TOP_WEIGHT[cap];
-  assign head_valid  = running && head_ok && in_bound;
-  assign head_part   = part;
+  assign in_bound = weight < bound && weight <= TOP_WEIGHT[cap];
+  assign head_valid = running && head_ok && in_bound;
   assign head_weight = weight[LW_W-1:0];
-  assign busy        = running;
-
-  // ---------------------------------------------------------------------------
-  // Growth of each level
-  // ---------------------------------------------------------------------------
-  // A level grows to the least value above its part that leaves a sum the
-  // levels below can still hold. Larger j gives the smaller value, so the
-  // last open j wins. The pick is one-hot rather than a chain of overrides,
-  // because this select sits in the one-cycle loop. Level l is given only the
-  // j that its lower levels can hold, since a tenth part would take the
-  // weight past 127.
-  logic [LEVELS-1:0]                         grow;
-  logic [LEVELS-1:0][PART_W-1:0]             grow_part;
-  logic [LEVELS-1:0][PART_W-1:0]             grow_rest;
-  logic [LEVELS-1:0][PART_W-1:0]             below;
-  logic [LEVELS-1:0][PART_W-1:0]             part_step;
-  logic [LEVELS-1:0]                         merge;
-  logic [LEVELS-1:0][  SPREAD:1][PART_W-1:0] least;
-  logic [LEVELS-1:0][  SPREAD:1]             fits;
-  logic [LEVELS-1:0][  SPREAD:1]             pick;
-  logic [LEVELS-1:0][  SPREAD:1]             jump;
+  assign busy = running;
 
   always_comb begin
     for (int level = 0; level < LEVELS; level++) begin
-      below[level] = (level < LEVELS - 1) ? rem[(level+1)%LEVELS] : '0;
-      part_step[level] = part[level] + PART_W'(1);
-      merge[level] = head_ok && part[level] != 0 && below[level] != 0
-          && ABOVE_W'(rem[level]) < above[level];
+      head_part[level] = stack[level].part;
+    end
+  end
 
-      for (int j = 1; j <= SPREAD; j++) begin
-        least[level][j] = SPREAD_LEAST[j][rem[level]];
-        fits[level][j] = head_ok && part[level] != 0 && SPREAD_OPEN[j][rem[level]]
-            && j < LEVELS - level && int'(below[level]) > least_sum(j) &&
-            ABOVE_W'(part_step[level]) < above[level] && ABOVE_W'(least[level][j]) < above[level];
-        jump[level][j] = least[level][j] > part_step[level];
+  // ---------------------------------------------------------------------------
+  // Candidate next states
+  // ---------------------------------------------------------------------------
+  // Every move of every level is worked out from the registered state in
+  // parallel, as a table of a registered rem where it can be, so no table
+  // lookup follows the winner select.
+  logic   [LEVELS-1:0]              grow;
+  stack_t [LEVELS-1:0][CHOICES-1:0] move_stack;
+
+  for (genvar level = 0; level < LEVELS; level++) begin : g_level
+    assign grow[level] = stack[level].flags.grow;
+
+    // Merge into one part
+    always_comb begin
+      move_stack[level][MERGE] = '0;
+      move_stack[level][MERGE][level].part = stack[level].rem;
+      move_stack[level][MERGE][level].rem = stack[level].rem;
+    end
+
+    // The last level has no level below to take from, so it never grows
+    if (level < LEVELS - 1) begin : g_moves
+      localparam stack_table_t STEP_STACK = step_table(level);
+      logic      [ABOVE_W-1:0] above;
+      logic      [ PART_W-1:0] below;
+      rem_info_t               info;
+      logic      [ PART_W-1:0] step_part;
+      logic      [ PART_W-1:0] fill_below;
+      stack_t                  fill;
+
+      assign above = (level == 0) ? ABOVE_W'(cap) + ABOVE_W'(1)
+                                  : ABOVE_W'(stack[(level+LEVELS-1)%LEVELS].part);
+      assign below = rem_copy[level+1][COPIES-1];
+      assign info = rem_info(rem_copy[level][0]);
+
+      // Step by one, lower levels refilled with the rem less one
+      assign step_part = stack[level].part + PART_W'(1);
+      assign fill = STEP_STACK[below];
+      assign fill_below = (level + 1 < LEVELS - 1) ? fill[(level+2)%LEVELS].rem : '0;
+
+      always_comb begin
+        move_stack[level][STEP] = fill;
+        move_stack[level][STEP][level].part = step_part;
+        move_stack[level][STEP][level].rem = stack[level].rem;
+        move_stack[level][STEP][level].flags =
+            level_flags(step_part, stack[level].rem, below - PART_W'(1), above, level, info);
+        move_stack[level][STEP][level+1].flags = level_flags(
+          fill[level+1].part,
+          fill[level+1].rem,
+          fill_below,
+          ABOVE_W'(step_part),
+          level + 1,
+          STEP_INFO[below]
+        );
       end
 
-      for (int j = 1; j <= SPREAD; j++) begin
-        pick[level][j] = fits[level][j] && (fits[level] >> j) == 0;
-      end
+      // Jump to the least value that leaves room for j parts below
+      for (genvar j = 1; j <= SPREAD; j++) begin : g_jump
+        if (j < LEVELS - level) begin : g_open
+          localparam stack_table_t JUMP_STACK = jump_table(level, j);
 
-      grow[level] = merge[level] || fits[level] != 0;
-      if (fits[level] == 0) begin
-        grow_part[level] = rem[level];
-        grow_rest[level] = '0;
-      end else begin
-        grow_part[level] = '0;
-        grow_rest[level] = '0;
-        for (int j = 1; j <= SPREAD; j++) begin
-          if (pick[level][j] && jump[level][j]) begin
-            grow_part[level] = grow_part[level] | least[level][j];
-            grow_rest[level] = grow_rest[level] | SPREAD_REST[j][rem[level]];
+          always_comb begin
+            move_stack[level][STEP+j] = JUMP_STACK[rem_copy[level][j]];
+            move_stack[level][STEP+j][level].part = info.least[j];
+            move_stack[level][STEP+j][level].rem = stack[level].rem;
+            move_stack[level][STEP+j][level].flags = level_flags(
+              info.least[j],
+              stack[level].rem,
+              SPREAD_REST[j][rem_copy[level][j]],
+              above,
+              level,
+              info
+            );
           end
-        end
-        if ((pick[level] & jump[level]) == 0) begin
-          grow_part[level] = part_step[level];
-          grow_rest[level] = below[level] - PART_W'(1);
+        end else begin : g_closed
+          assign move_stack[level][STEP+j] = '0;
         end
       end
+    end else begin : g_last
+      assign move_stack[level][CHOICES-1:STEP] = '0;
+    end
+  end
+
+  // Next weight from its minimal completion
+  stack_t start_stack;
+  logic   start_ok;
+
+  always_comb begin
+    start_stack = START_STACK[weight];
+    start_ok = start_stack[0].part <= cap;
+    start_stack[0].flags = level_flags(
+      start_stack[0].part,
+      start_stack[0].rem,
+      start_stack[1].rem,
+      ABOVE_W'(cap) + ABOVE_W'(1),
+      0,
+      START_INFO[weight]
+    );
+    for (int level = 0; level < LEVELS; level++) begin
+      if (!start_ok) start_stack[level].flags = '0;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Successor
   // ---------------------------------------------------------------------------
-  // Every level refills its own lower levels from its own table copy, so the
-  // winner only drives a one-hot select and no shifter sits in the loop.
-  logic [  LEVELS-1:0]              winner;
-  logic [WEIGHT_W-1:0]              weight_next;
-  logic [  PART_W-1:0]              start_sum;
-  logic [  LEVELS-1:0][ PART_W-1:0] part_next_state;
-  logic [  LEVELS-1:0][ PART_W-1:0] rem_next_state;
-  logic [  LEVELS-1:0][ABOVE_W-1:0] above_next_state;
-  logic                             head_ok_next;
+  // The deepest growing level wins. Levels above it keep their state and
+  // flags, which depend only on themselves and the levels above.
+  logic   [  LEVELS-1:0]              winner;
+  logic   [  LEVELS-1:0]              deeper;
+  logic                               next_weight;
+  logic   [  LEVELS-1:0][CHOICES-1:0] select;
+  logic   [WEIGHT_W-1:0]              weight_next;
+  stack_t                             stack_next;
 
   always_comb begin
-    winner = '0;
     for (int level = 0; level < LEVELS; level++) begin
-      if (grow[level] && (grow >> (level + 1)) == 0) winner[level] = 1'b1;
+      deeper[level] = (grow >> (level + 1)) != 0;
+      winner[level] = grow[level] && !deeper[level];
+      for (int choice = 0; choice < CHOICES; choice++) begin
+        select[level][choice] = winner[level] && stack[level].flags.choice[choice];
+      end
     end
+    next_weight = grow == 0;
   end
 
-  // Weights 1 to 8 have no head, so weight 0 is followed by 9
   assign weight_next = (weight == 0) ? WEIGHT_W'(HEAD_PART_MIN) : weight + WEIGHT_W'(1);
-  assign start_sum   = weight_next[WEIGHT_W-1] ? PART_W'(LIM_MAX) : weight_next[PART_W-1:0];
 
+  // One-hot AND-OR select of the next state of every level
   always_comb begin
-    part_next_state  = part;
-    rem_next_state   = rem;
-    above_next_state = above;
-    head_ok_next     = head_ok;
-
-    if (grow == 0) begin
-      for (int level = 0; level < LEVELS; level++) begin
-        part_next_state[level] = FILL_PART[start_sum][level];
-        rem_next_state[level]  = FILL_REM[start_sum][level];
-        if (level == 0) begin
-          above_next_state[level] = ABOVE_W'(cap) + ABOVE_W'(1);
-        end else begin
-          above_next_state[level] = ABOVE_W'(FILL_PART[start_sum][level-1]);
-        end
-      end
-      head_ok_next = FILL_PART[start_sum][0] <= cap;
-    end else begin
-      for (int level = 0; level < LEVELS; level++) begin
-        if (winner[level]) begin
-          part_next_state[level] = grow_part[level];
-          for (int lower = level + 1; lower < LEVELS; lower++) begin
-            part_next_state[lower] = FILL_PART[grow_rest[level]][lower-level-1];
-            rem_next_state[lower]  = FILL_REM[grow_rest[level]][lower-level-1];
-            if (lower == level + 1) begin
-              above_next_state[lower] = ABOVE_W'(grow_part[level]);
-            end else begin
-              above_next_state[lower] = ABOVE_W'(FILL_PART[grow_rest[level]][lower-level-2]);
-            end
-          end
+    for (int level = 0; level < LEVELS; level++) begin
+      stack_next[level] = {$bits(level_t) {deeper[level]}} & stack[level];
+      stack_next[level] |= {$bits(level_t) {next_weight}} & start_stack[level];
+      for (int grown = 0; grown <= level; grown++) begin
+        for (int choice = 0; choice < CHOICES; choice++) begin
+          stack_next[level] |= {$bits(level_t) {select[grown][choice]}} &
+              move_stack[grown][choice][level];
         end
       end
     end
@@ -303,17 +510,17 @@ module hdo_grand_search_enum
 
   always_ff @(posedge clk) begin
     if (start) begin
-      weight  <= '0;
+      weight <= '0;
       head_ok <= 1'b1;
-      part    <= '0;
-      rem     <= '0;
-      above   <= '0;
+      stack <= '0;
+      rem_copy <= '0;
     end else if (running) begin
-      weight  <= (grow == 0) ? weight_next : weight;
-      head_ok <= head_ok_next;
-      part    <= part_next_state;
-      rem     <= rem_next_state;
-      above   <= above_next_state;
+      weight  <= next_weight ? weight_next : weight;
+      head_ok <= next_weight ? start_ok : head_ok;
+      stack   <= stack_next;
+      for (int level = 0; level < LEVELS; level++) begin
+        rem_copy[level] <= {COPIES{stack_next[level].rem}};
+      end
     end
   end
 
