@@ -71,26 +71,32 @@ s0                 Gather           Search                           Next gather
 Permutation        Gather           Result (rebuild)                 Next gather of the context
 =================  ===============  ===============================  ==============================
 
-A bank is cleared or fully rewritten for each job. The column and permutation
-entries of ranks above n are not rewritten and hold an older job's values,
-which is harmless because the search reads no rank above min(n, LIM) and the
-rebuild none above LW.
+Gather clears s0 and every column and permutation entry of the context in the
+cycle after it takes a job with rows, and then writes the entries of ranks up
+to min(n, 127), so nothing of an older job of the context remains. A job with a
+configuration error leaves the banks alone.
 
 3 Front end
 ===========
 
 The front end is one job at a time. Ingest presents the eight magnitudes of
 every in-frame beat to the ranking unit, which adds them to 32 level counts
-while the frame arrives. When the token arrives the offsets are formed as an
-exclusive prefix sum over the levels below each level. Placement then reads
+while the frame arrives. When the token arrives the offsets are formed: level b
+starts at n minus the number of positions at level b or above. On a whole frame
+this is the number of positions below level b. A frame cut short by a length
+error has fewer counted positions than n, and its positions that never arrived
+read magnitude 0 from the cleared bank, so this form still gives every position
+a distinct rank below n and no bank entry is written twice. Placement then reads
 eight magnitudes a cycle from the symbol bank and gives each position the
 offset of its level plus the number of earlier positions of the same level,
 updating the offsets as it goes, so positions of equal magnitude keep their
 order.
 
-Placement and gather run in lockstep. Before placement starts, ranking claims
-the column memory, and the memory starts no APB access while the claim is
-held. Ranking then requests rows 0 to ceil(n/8) − 1 on consecutive cycles, and
+Placement and gather run in lockstep. When ranking takes a token it claims the
+column memory, and the memory starts no APB access while the claim is held. An
+APB access that has already started, a read-modify-write among them, is
+finished first, and the memory signals ready once the port is free. Only then
+does ranking request rows 0 to ceil(n/8) − 1 on consecutive cycles, and
 each row arrives at gather exactly two cycles later, in the same cycle as the
 ranks of its eight positions. Gather checks the eight columns, masks positions
 at or above n, XORs the columns with hd = 1 into s0 and writes the columns and
@@ -104,14 +110,20 @@ cause when a column was uncorrectable.
 4.1 Head enumeration
 --------------------
 
-The enumerator holds the parts of the current head, largest first, and emits
-one head a cycle in head order: by weight, then lexicographically. Within a
-weight the successor is found for every level in parallel from the closed form
-of the plan: the smallest value above the current part that still leaves a
-completion of the remainder by smaller distinct parts of at least 9. The
-deepest level that can grow wins, and the levels below it are refilled with
-the minimal completion of what remains, the lexicographically smallest set of
-distinct parts from 9 up with that sum. The minimal completion depends on the
+The enumerator holds the parts a_1 > a_2 > … > a_d of the current head and
+emits one head a cycle in head order: by weight, then lexicographically.
+Within a weight w the successor is found for every level l in parallel. Let
+rem = w − (a_1 + … + a_(l−1)) be what level l and the levels below it hold, and
+cap the largest value level l may take: a_(l−1) − 1, or min(n, LIM) on the top
+level. The new value of level l is the least a > a_l among a = rem (when
+a_l < rem ≤ cap, the head ends at level l) and, for j = 1 to 8 further parts,
+a = max(a_l + 1, ceil((rem + j(j+1)/2)/(j + 1))) with
+a ≤ min(cap, rem − 9j − j(j−1)/2). The first bound makes j distinct parts
+below a able to hold rem − a, and the second leaves room for j parts of at
+least 9. The divisions are by the constants 2 to 9 of a 7-bit value and are
+held as constant tables. The deepest level that can grow wins, and the levels
+below it are refilled with the minimal completion of rem − a, the
+lexicographically smallest set of distinct parts from 9 up with that sum. The minimal completion depends on the
 sum alone, so it is a constant table over 0 to 127. When no level can grow, the
 next weight starts at its minimal completion, and a weight whose minimal
 completion has a part above min(n, LIM) has no head.
@@ -150,7 +162,27 @@ the search time by a few cycles and never the result.
 
 The search ends when the enumerator has no head left within the bound and the
 pipeline is empty. The record holds the best head's parts, its tail index, LW
-and HW, or no match.
+and HW. When nothing matched, and for a job that arrives with an error cause
+and is not searched, every field of the guess is zero.
+
+4.4 Search interface
+--------------------
+
+The search takes a token when it has no job of its own, and the record of a job
+waits in an output register until the result unit takes it, so a second job
+can be taken while a record waits. The column bank and s0 of a context must hold
+still from the token until its record has been taken, which the admission rule
+ensures. An abort clears the search in the cycle it takes effect: a token
+offered in that cycle is not taken, no record is produced for a job inside, and
+a waiting record is dropped, because the sequencer makes the aborted result.
+The search takes no token in reset or in the first cycle after it.
+
+The search spends one cycle on every head it emits. A weight that has no head
+below the top of the cap (weights 1 to 8 at any n, and a few others when
+min(n, LIM) is below 127) also costs one cycle, and the enumerator stops at the
+heaviest head that the cap allows. After the last head the record follows 8
+cycles later, and a matched bound stops the enumerator about 7 heads after the
+match, which is the lag of section 4.3.
 
 5 Results
 =========

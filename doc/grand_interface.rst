@@ -143,8 +143,9 @@ Every value of LIM is valid.
 4.1 Beats
 ---------
 
-A decoded or abandoned job returns 1 + ceil(n/64) beats, and a failed or
-aborted job one beat, in the order of admission. The beats are listed in the
+A job without an error cause (decoded, abandoned or saturated) returns
+1 + ceil(n/64) beats, and a failed or aborted job one beat, in the order of
+admission. The beats are listed in the
 following table.
 
 =========  ============================  ========================================
@@ -427,15 +428,21 @@ always logged. A job that has failed is not searched.
 
 Gather checks every column of position p < n that it reads. A corrected or
 uncorrectable column is an ECC event. It increments ECC_CORRECTED or
-ECC_UNCORRECTABLE, sets the matching IRQ_STATUS bit and overwrites ECC_LOG with
-the slot, the position and {p, s}. Positions at or above n in the last row of a
+ECC_UNCORRECTABLE, sets the matching IRQ_STATUS bit and records the slot, the
+position and {p, s} in ECC_LOG. An uncorrectable event always overwrites
+ECC_LOG. A corrected event overwrites it only while ECC_LOG.VALID is clear or
+the logged event is a corrected one, so an uncorrectable column stays in the
+log until software clears VALID, even when gather finds corrected columns
+after it. Positions at or above n in the last row of a
 slot are not checked, give no event and take no part in decoding, because
 software loads only n columns and the rest of that row holds whatever the RAM
 held at power-up. Memory contents are never rewritten by the hardware.
 
 Gather reads one row of 8 columns a cycle in row order, so up to eight events
 occur in one cycle. Every one of them is counted and sets its IRQ_STATUS bit.
-ECC_LOG keeps the one of the highest position among them.
+Of the events that the rule above lets into ECC_LOG in that cycle, the log keeps
+the uncorrectable one of the highest position if there is one, and otherwise
+the corrected one of the highest position.
 
 An uncorrectable column ends the job with a code-memory error and no codeword.
 The next job decodes normally without reset.
@@ -444,7 +451,10 @@ The next job decodes normally without reset.
 ----------
 
 A flipped bit stays in the memory, so a job that reads the same column fails
-again until software repairs it. To repair a column, software reads ECC_LOG,
+again until software repairs it. ECC_LOG names one uncorrectable column. When
+ECC_UNCORRECTABLE shows more events than software has repaired, other columns
+can be faulty too, and software finds them with APB reads of the slot, whose
+MEM_STATUS flags each one. To repair a column, software reads ECC_LOG,
 clears the slot's ENABLE, waits until STATUS.SLOTx_GATHER is clear, rewrites the
 column and sets ENABLE again. A write of another column of the same row leaves
 the faulty column exactly as it was, so it keeps failing until it is itself
@@ -459,7 +469,9 @@ that is partly sent, are sent unchanged. Every other job in flight gets exactly
 one aborted result, in job order, as FIFO space allows. A frame that is partly
 received is discarded through its TLAST, and a first beat held for admission
 is kept. The gather of an aborted job stops, and columns not yet read log no ECC
-event. STATUS.ABORT_PENDING is set until the last aborted result is committed,
+event. Which rows an aborted gather has read depends on timing that the ports
+do not show, so its events are those of a prefix of its rows in row order, of
+any length. STATUS.ABORT_PENDING is set until the last aborted result is committed,
 then ABORT_DONE is raised and admission resumes. A second abort while one is
 pending changes nothing. An abort with no job in flight completes one cycle
 after the CONTROL write, and with ``m_axis_tready`` held high every abort

@@ -2,6 +2,7 @@
 # block.py : register, memory and stream model of the ORBGRAND block
 # =============================================================================
 
+import collections
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -44,6 +45,9 @@ IRQ_ECC_UNCORRECTABLE = 1 << 2
 IRQ_JOB_ERROR = 1 << 3
 IRQ_ABORT_DONE = 1 << 4
 IRQ_MASK = 0x1F
+
+ECC_LOG_UNCORRECTABLE = 1 << 22
+ECC_LOG_VALID = 1 << 31
 
 CMD_WRITE = 1
 CMD_READ = 2
@@ -421,8 +425,8 @@ class Block:
             return self.memory_command(data & mask)
 
         if addr == ECC_LOG:
-            if mask & data & (1 << 31):
-                self.ecc_log &= ~(1 << 31)
+            if mask & data & ECC_LOG_VALID:
+                self.ecc_log &= ~ECC_LOG_VALID
             return False
         if addr == IRQ_STATUS:
             self.irq_status &= ~(data & mask & IRQ_MASK)
@@ -545,16 +549,30 @@ class Block:
             else:
                 self.ecc_corrected = min(self.ecc_corrected + 1, COUNTER16_MAX)
                 self.irq_status |= IRQ_ECC_CORRECTED
-        # rows are read in order and the highest position of a row is kept
-        if events:
-            last = max(events, key=lambda event: event.position)
-            self.ecc_log = (
-                last.syndrome
-                | (last.position << 8)
-                | (last.slot << 16)
-                | (int(last.uncorrectable) << 22)
-                | (1 << 31)
-            )
+
+        # one row of a slot a cycle, in row order
+        rows = collections.defaultdict(list)
+        for event in events:
+            rows[event.position // COLUMNS_PER_ROW].append(event)
+        for row in sorted(rows):
+            self.log_row(rows[row])
+
+    def log_row(self, events):
+        uncorrectable = [event for event in events if event.uncorrectable]
+        logged_uncorrectable = self.ecc_log & ECC_LOG_VALID and self.ecc_log & ECC_LOG_UNCORRECTABLE
+        if uncorrectable:
+            kept = max(uncorrectable, key=lambda event: event.position)
+        elif logged_uncorrectable:
+            return
+        else:
+            kept = max(events, key=lambda event: event.position)
+        self.ecc_log = (
+            kept.syndrome
+            | (kept.position << 8)
+            | (kept.slot << 16)
+            | (ECC_LOG_UNCORRECTABLE if kept.uncorrectable else 0)
+            | ECC_LOG_VALID
+        )
 
     # -------------------------------------------------------------------------
     # Abort and reset, as far as the ports show them

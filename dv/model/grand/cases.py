@@ -318,9 +318,7 @@ def acceptance(name, names, points, lims, count, seed):
     codes = [code_set.get(code_name) for code_name in names]
     case = Case(name, f"{names[0]} and {names[1]} interleaved, Eb/No {points[0]} and {points[1]} dB",
                 seed=seed)
-    case.plusargs = list(BACKPRESSURE)
-    if max(code.n for code in codes) == 256:
-        case.plusargs.append(f"+max_latency_base={LATENCY_BASE}")
+    case.plusargs = list(BACKPRESSURE) + [f"+max_latency_base={LATENCY_BASE}"]
     for slot, code in enumerate(codes):
         case.load_slot(slot, code)
 
@@ -837,6 +835,70 @@ def directed_ecc_rmw():
     return case
 
 
+def directed_ecc_log():
+    case = Case("directed_ecc_log", "uncorrectable column kept in ECC_LOG over later corrected ones, and repair",
+                seed=601)
+    golay = code_set.golay24()
+    wide = code_set.random256()
+    codes = (golay, wide)
+    case.load_slot(0, golay)
+    case.load_slot(1, wide)
+    case.write(blk.IRQ_ENABLE, blk.IRQ_ECC_CORRECTED | blk.IRQ_ECC_UNCORRECTABLE | blk.IRQ_JOB_ERROR)
+    frames = [iter(sweep(golay, (4,), 40, 601)), iter(sweep(wide, (6,), 40, 602))]
+
+    def job(slot):
+        case.send(next(frames[slot]), slot, 64)
+        case.sync()
+        for addr in (blk.ECC_LOG, blk.ECC_CORRECTED, blk.ECC_UNCORRECTABLE, blk.ERRORS, blk.RESULTS,
+                     blk.IRQ_STATUS):
+            case.read(addr)
+        case.irq()
+        case.write(blk.IRQ_STATUS, blk.IRQ_MASK)
+        case.irq()
+
+    def repair(slot, positions):
+        case.comment("repair: read the log, disable, wait for the gather, rewrite, enable")
+        case.read(blk.ECC_LOG)
+        case.write(blk.SLOT_CTRL[slot], 0)
+        case.read(blk.STATUS, 1 << (3 + slot))
+        for position in positions:
+            case.memory_write(slot, position, codes[slot].columns[position])
+        case.write(blk.SLOT_CTRL[slot], 1)
+
+    for slot, single, note in ((0, 6, "the same row"), (1, 200, "a later row")):
+        case.comment(f"slot {slot}: two bits in column 3, one bit in column {single}, {note}")
+        case.flip_column(slot, 3, 5)
+        case.flip_column(slot, 3, 19)
+        case.flip_column(slot, single, 34)
+        job(slot)
+        repair(slot, [3])
+        case.comment("the job decodes, and its corrected column does not displace the logged one")
+        job(slot)
+        case.comment("VALID cleared: the corrected column is logged")
+        case.write(blk.ECC_LOG, blk.ECC_LOG_VALID)
+        case.read(blk.ECC_LOG)
+        job(slot)
+        case.comment("an uncorrectable column overwrites a logged corrected one")
+        case.flip_column(slot, 1, 0)
+        case.flip_column(slot, 1, 38)
+        job(slot)
+        repair(slot, [1])
+        case.flip_column(slot, single, 34)
+        job(slot)
+        clear_ecc(case)
+
+    case.comment("slot 0: row 0 column 4, row 1 columns 9 and 12 uncorrectable, row 1 column 15 corrected")
+    for position, bits in ((4, (0, 1)), (9, (7, 30)), (12, (2, 36)), (15, (20,))):
+        for bit in bits:
+            case.flip_column(0, position, bit)
+    job(0)
+    repair(0, [4, 9, 12])
+    case.flip_column(0, 15, 20)
+    job(0)
+    case.read(blk.ECC_LOG)
+    return case
+
+
 def directed_unused_columns():
     case = Case("directed_unused_columns", "last-row columns at or above n left at power-up contents",
                 seed=521)
@@ -885,6 +947,43 @@ def directed_single_flips():
     return case
 
 
+def late_head_mag(code, rng, rank):
+    """Magnitudes that put one position at the given rank, with every more
+    reliable position well above it."""
+    positions = rng.permutation(code.n)
+    mag = np.empty(code.n, dtype=np.int64)
+    mag[positions[: rank - 1]] = rng.integers(1, 9, size=rank - 1)
+    mag[positions[rank - 1]] = 12
+    mag[positions[rank:]] = rng.integers(20, 31, size=code.n - rank)
+    return mag
+
+
+def heads_before(head, cap):
+    """Heads of the same weight that the search order puts before this one."""
+    heads = sorted(reference.distinct_partitions(sum(head), cap, reference.HEAD_PART_MIN))
+    return heads.index(tuple(head))
+
+
+def directed_late_head():
+    code = code_set.random256()
+    lim = 64
+    case = Case("directed_late_head", "single flips at ranks 64, 60 and 40 at n = 256, LIM 64", seed=611)
+    case.plusargs = [f"+max_latency_base={LATENCY_BASE}", "+src_gap=0", "+sink_stall=0"]
+    case.load_slot(0, code)
+    rng = case.rng
+    for rank in (64, 60, 40):
+        result = None
+        while result is None or result.decoding.guess.ranks != (rank,):
+            soft = ranked_frame(code, rng, late_head_mag(code, rng, rank), [rank])
+            result = job_result(case, 0, soft, lim)
+        before = heads_before((rank,), min(code.n, lim))
+        note = f"flip at rank {rank}: H = {result.heads}, heads of weight {rank} before ({rank}) = {before}"
+        case.notes.append(note)
+        case.send(soft, 0, lim, note=note)
+        case.sync()
+    return case
+
+
 def directed_abort():
     case = Case("directed_abort", "abort under backpressure returns every accepted job once", seed=541)
     # Every result here has five beats, so the FIFO holds exactly two
@@ -928,8 +1027,7 @@ def directed_abort():
         case.wait(100)
         case.expect_register(blk.STATUS, 0x2, 0x1F)
         case.abort(committed, committed + 2)
-        # JOBS is left out here: whether an aborted job whose result waits
-        # for FIFO space still counts as in flight is not pinned down.
+        # JOBS is left out here and checked in directed_abort_jobs
         case.wait(20)
         case.expect_register(blk.STATUS, 0x4, 0x1C)
         case.comment("a second abort while pending changes nothing")
@@ -965,6 +1063,104 @@ def directed_abort():
         job(1)
         case.sync()
         case.write(blk.IRQ_STATUS, blk.IRQ_MASK)
+    return case
+
+
+def directed_abort_jobs():
+    case = Case("directed_abort_jobs", "STATUS.JOBS and ABORT_PENDING while aborted results wait", seed=621)
+    # Every result here has five beats, so the FIFO holds exactly two
+    narrow = code_set.ebch256()
+    wide = code_set.random256()
+    case.load_slot(0, narrow)
+    case.load_slot(1, wide)
+    case.write(blk.IRQ_ENABLE, blk.IRQ_ABORT_DONE)
+    frames = [iter(sweep(narrow, (6,), 60, 621)), iter(sweep(wide, (6,), 60, 622))]
+
+    def job(slot):
+        return case.send(next(frames[slot]), slot, 48)
+
+    def settled():
+        case.sync()
+        for addr in (blk.STATUS, blk.ERRORS, blk.RESULTS, blk.JOBS_ADMITTED, blk.IRQ_STATUS):
+            case.read(addr)
+        case.irq()
+        case.write(blk.IRQ_STATUS, blk.IRQ_MASK)
+
+    for stall, waiting in ((0, 2), (3, 2), (0, 1), (4, 1)):
+        aborted = "two jobs" if waiting == 2 else "one job"
+        case.comment(f"stream stalled after {stall} beats: two results in the FIFO, {aborted} aborted")
+        case.sink_hold(stall)
+        for index in range(2 + waiting):
+            job(index % 2)
+        committed = len(case.block.results) - waiting
+        case.wait(4000)
+        case.expect_register(blk.STATUS, waiting, 0x1F)
+        if waiting == 2:
+            case.comment("a first beat held for admission")
+            job(0)
+            case.wait(100)
+            case.expect_register(blk.STATUS, waiting, 0x1F)
+        case.abort(committed, committed + waiting)
+        case.comment("aborted jobs stay in flight until their results are committed")
+        case.wait(20)
+        case.expect_register(blk.STATUS, 0x4 | waiting, 0x1F)
+        case.lines.append(f"W {blk.CONTROL:03x} 00000001")
+        case.wait(20)
+        case.expect_register(blk.STATUS, 0x4 | waiting, 0x1F)
+        case.sink_release()
+        settled()
+
+    case.comment("abort of a job in search with the stream ready: pending or already done")
+    for delay in (300, 1500):
+        mag = distinct_mag(wide, case.rng)
+        soft = ranked_frame(wide, case.rng, mag, [250, 251, 252])
+        expect_guess(job_result(case, 1, soft, 64), found=False)
+        case.send(soft, 1, 64, note="abandoned after 3,126 heads")
+        case.sent()
+        case.wait(delay)
+        case.abort(len(case.block.results) - 1)
+        case.read_either(blk.STATUS, 0x5, 0x0, 0x1F)
+        settled()
+    return case
+
+
+def directed_saturated_beats():
+    case = Case("directed_saturated_beats", "saturated results of 1 + ceil(n/64) beats for n from 16 to 256",
+                seed=631)
+    codes = [
+        code_set.hamming16(),
+        code_set.golay24(),
+        code_set.random_code(64, 20, 631),
+        code_set.random_code(65, 24, 632),
+        code_set.bch127(),
+        code_set.random_code(128, 32, 633),
+        code_set.random_code(129, 16, 634),
+        code_set.random_code(192, 32, 635),
+        code_set.random_code(193, 28, 636),
+        code_set.random256(),
+    ]
+    rng = case.rng
+    case.set_sat_limit(2)
+    case.read(blk.CONFIG)
+    for index, code in enumerate(codes):
+        slot = index % 2
+        case.sync()
+        case.load_slot(slot, code)
+        for saturated, lim, errors, note in (
+            (3, 64, [1], "saturated, matched"),
+            (3, 0, [1], "saturated, abandoned"),
+            (code.n, 64, [], "every symbol saturated"),
+            (2, 64, [1], "at SAT_LIMIT, decoded"),
+        ):
+            mag = distinct_mag(code, rng)
+            mag[rng.choice(code.n, size=saturated, replace=False)] = 31
+            soft = ranked_frame(code, rng, mag, errors)
+            result = job_result(case, slot, soft, lim)
+            if (result.outcome == blk.OUTCOME_SATURATED) != (saturated > 2):
+                raise RuntimeError(f"{code.name}: {note} gives outcome {result.outcome}")
+            case.send(soft, slot, lim, note=f"{code.name}, {note}, {len(result.beats())} beats")
+    case.sync()
+    case.read(blk.RESULTS)
     return case
 
 
@@ -1254,15 +1450,19 @@ CASES = {
     "directed_magnitudes": directed_magnitudes,
     "directed_codes": directed_codes,
     "directed_saturated": directed_saturated,
+    "directed_saturated_beats": directed_saturated_beats,
     "directed_frame_errors": directed_frame_errors,
     "directed_fifo_full": directed_fifo_full,
     "directed_lane_junk": directed_lane_junk,
     "directed_ecc_single": directed_ecc_single,
     "directed_ecc_double": directed_ecc_double,
     "directed_ecc_rmw": directed_ecc_rmw,
+    "directed_ecc_log": directed_ecc_log,
     "directed_unused_columns": directed_unused_columns,
     "directed_single_flips": directed_single_flips,
+    "directed_late_head": directed_late_head,
     "directed_abort": directed_abort,
+    "directed_abort_jobs": directed_abort_jobs,
     "directed_reload": directed_reload,
     "directed_registers": directed_registers,
     "directed_interrupt": directed_interrupt,

@@ -3,6 +3,7 @@
 # =============================================================================
 
 import numpy as np
+import pytest
 
 from model.grand import block as blk
 from model.grand import code_set
@@ -99,6 +100,14 @@ def test_status_word_fields():
     assert blk.Result(tag=0, slot=0, outcome=0, n=127).expect_line(True).startswith("R3A 0 ")
 
 
+@pytest.mark.parametrize("n, count", [(16, 2), (64, 2), (65, 3), (128, 3), (129, 4), (192, 4), (193, 5), (256, 5)])
+def test_saturated_result_beats(n, count):
+    for abandoned in (0, 1):
+        result = blk.Result(tag=1, slot=0, outcome=blk.OUTCOME_SATURATED, n=n, abandoned=abandoned, codeword=1)
+        assert len(result.beats()) == count
+        assert result.expect_line().startswith(f"R{count} ")
+
+
 def test_decoded_frame_and_counters():
     code = code_set.golay24()
     model = loaded_block(code)
@@ -159,7 +168,57 @@ def test_ecc_events_and_log():
     send(model, beats(np.full(24, 9), 0, 64, 2))
     assert model.results[-1].cause == blk.CAUSE_CODE_MEM
     assert model.ecc_uncorrectable == 1
-    assert (model.ecc_log >> 8) & 0xFF == 14 and not model.ecc_log & (1 << 22)
+    # the corrected columns of row 1 do not displace the uncorrectable one of row 0
+    assert model.ecc_log == 0x80400000 | (2 << 8) | model.memory.read(0, 2).logged_syndrome
+
+
+def ecc_log_after(flips, valid=None):
+    """ECC_LOG after one golay24 job with the given (position, bits) flips,
+    starting from a log of (position, uncorrectable) when valid is given."""
+    model = loaded_block(code_set.golay24())
+    if valid is not None:
+        position, uncorrectable = valid
+        model.ecc_log = blk.ECC_LOG_VALID | (position << 8) | (blk.ECC_LOG_UNCORRECTABLE if uncorrectable else 0)
+    for position, bits in flips:
+        for bit in bits:
+            model.memory.flip(*blk.flip_position(0, position, bit))
+    send(model, beats(np.full(24, 9), 0, 64, 1))
+    return (model.ecc_log >> 8) & 0xFF, bool(model.ecc_log & blk.ECC_LOG_UNCORRECTABLE), model
+
+
+@pytest.mark.parametrize(
+    "flips, valid, logged",
+    [
+        # one row: the uncorrectable column wins over a higher corrected one
+        ([(3, (1, 2)), (5, (0,))], None, (3, True)),
+        ([(3, (1, 2)), (6, (1, 7))], None, (6, True)),
+        ([(2, (4,)), (6, (9,))], None, (6, False)),
+        # later rows: corrected columns never displace an uncorrectable one
+        ([(3, (1, 2)), (20, (0,))], None, (3, True)),
+        ([(3, (1, 2)), (12, (5,)), (23, (38,))], None, (3, True)),
+        # an uncorrectable column always overwrites
+        ([(3, (0,)), (17, (1, 2))], None, (17, True)),
+        ([(3, (1, 2)), (17, (3, 4))], None, (17, True)),
+        ([(1, (0,))], (9, True), (9, True)),
+        ([(1, (0, 1))], (9, True), (1, True)),
+        ([(1, (0,))], (9, False), (1, False)),
+    ],
+)
+def test_ecc_log_rule(flips, valid, logged):
+    position, uncorrectable, model = ecc_log_after(flips, valid)
+    assert (position, uncorrectable) == logged
+    assert model.ecc_corrected + model.ecc_uncorrectable == len(flips)
+
+
+def test_ecc_log_cleared_valid_lets_a_corrected_event_in():
+    _, _, model = ecc_log_after([(3, (1, 2)), (20, (0,))])
+    model.write(blk.ECC_LOG, blk.ECC_LOG_VALID)
+    assert model.ecc_log & blk.ECC_LOG_VALID == 0
+    model.memory.flip(*blk.flip_position(0, 3, 1))
+    model.memory.flip(*blk.flip_position(0, 3, 2))
+    send(model, beats(np.full(24, 9), 0, 64, 2))
+    assert model.results[-1].cause == blk.CAUSE_NONE
+    assert (model.ecc_log >> 8) & 0xFF == 20 and model.ecc_log >> 22 & 1 == 0 and model.ecc_log >> 31
 
 
 def test_saturated_outcome():

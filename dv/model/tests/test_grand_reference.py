@@ -39,6 +39,16 @@ def test_guess_order_within_one_weight():
     assert weight_19[0] == (6, 5, 4, 3, 1)
 
 
+@pytest.mark.parametrize("rank, heads, before", [(64, 2829, 296), (60, 1886, 203), (40, 206, 25)])
+def test_single_flip_heads(rank, heads, before):
+    # a one-part head is the last of its weight, so H leaves out the heads before it
+    guess = reference.Guess(True, rank, (rank,))
+    assert reference.job_heads(guess, 64, 256) == heads
+    same_weight = sorted(reference.distinct_partitions(rank, 64, reference.HEAD_PART_MIN))
+    assert same_weight.index((rank,)) == before == len(same_weight) - 1
+    assert heads + before + 1 == reference.head_count(rank, 64)
+
+
 def test_parts_capped_by_n():
     assert reference.guess_order(20, 5)[-1] == (5, 4, 3, 2, 1)
     assert len(reference.guess_order(20, 5)) == 2**5
