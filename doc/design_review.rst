@@ -249,3 +249,260 @@ are listed in the following table.
      - The difference vector of each lane is registered in the first stage
        and counted in the flop figures.
      - ``make synth`` flop count
+
+4 ORBGRAND block review
+=======================
+
+The ORBGRAND block (hdo_grand) was reviewed in the same way as the decoder,
+first as a plan and then as written in its interface specification and its
+design description.
+
+4.1 Plan review
+---------------
+
+The first review of the plan worked cases through it and recomputed its
+budgets. The head order, a bound lagging by up to six cycles and the tail
+priority matched a brute-force reference on 3,000 random small cases, and the
+head and guess counts of the plan were exact. The faults it found are listed in
+the following table with the fix that the design now has.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - n = 256, LIM = 64 and one flip at rank 18, so the result is head (18)
+       at LW 18 with H = 10. A head walk that is lexicographic over all
+       weights keeps the bound at LIM until that match, so the 313 heads whose
+       parts are all 17 or less come first. The job takes about 380 cycles
+       where the target allows 210.
+     - High
+     - Heads are walked by weight and lexicographically within a weight, and
+       guesses are ordered by LW, then head, then tail index. The successor
+       within a weight comes from a closed form per level and a constant table
+       of minimal completions, and the head syndrome is an XOR of up to nine
+       bank columns with no loop.
+     - ``directed_single_flips`` (ranks 16 and 18) and the latency check
+       against H of every n = 256 folder. The enumerator proof of order and
+       count is not written yet
+   * - G2
+     - n = 256 frames with H = 8 sent back to back. Ranking that starts after
+       the last beat and gather that starts after ranking give 32 + 70 + 32
+       cycles plus pipeline, about 139 cycles a frame, because the next frame
+       is admitted only when the older one is searched.
+     - High
+     - The histogram is counted as the beats arrive, and gather reads one
+       memory row a cycle in step with placement, which ranks eight
+       consecutive positions a cycle. The front end takes about 76 cycles.
+     - ``rate_random256`` (74.0 cycles a frame against 100)
+   * - G3
+     - Job A at LIM = 64 is abandoned after 3,126 heads. Job B, a codeword
+       frame admitted as A's search starts, returns about 3,130 cycles after
+       its last beat against a limit of 200.
+     - High
+     - Latency is counted from the later of the job's last input beat and the
+       end of the older job's search.
+     - ``worst_random256`` (a codeword frame behind an abandoned job) and the
+       latency check of the acceptance folders
+   * - G4
+     - BCH (127,113). Memory row 15 holds positions 120 to 127, but software
+       loads 127 columns, so column 127 keeps its power-up contents. A random
+       39-bit word is uncorrectable with probability 88/128, about 69 %, and
+       then every job on the slot fails with a memory error. Otherwise, but
+       for 1 case in 128, every job logs a spurious corrected event.
+     - High
+     - Gather masks positions at or above n. They get no ECC check, no event,
+       no s0 term and no bank write.
+     - ``directed_unused_columns`` (codes with n not a multiple of 8 from
+       random memory contents, no ECC event expected)
+   * - G5
+     - Column 3 of slot 0 holds a double-bit error, and a job has failed on
+       it. Software then writes column 5 of the same row. A write that passes
+       all eight columns through the encoder gives column 3 fresh check bits,
+       so later jobs decode against a wrong column with no event, and a
+       single-bit error elsewhere in the row is cleaned without being logged.
+     - High
+     - A column write reads its row and writes the seven other columns back
+       exactly as read, check bits included.
+     - ``directed_ecc_rmw`` (two flips in column 3, a write of another column
+       of the row, and a later job that still fails at column 3)
+   * - G6
+     - The plan claimed 256 guesses a cycle. At LIM = 64 only 50.8 of the 256
+       (head, tail) pairs of a head are within the limit on average (158,745
+       guesses over 3,126 heads).
+     - Low
+     - The rate is stated as one head and its 256 tails a cycle.
+     - No test needed
+   * - G7
+     - At n = 16 the parts 9 to 16 allow at most eight parts, so a proof at
+       n = 16 never reaches the ninth level. The only nine-part head at n = 17
+       is (17 16 15 14 13 12 11 10 9), of weight 117.
+     - Low
+     - The enumerator proof is also run at n = 17.
+     - Not covered by a proof yet. The search unit testbench runs n = 17 with
+       the nine-part head
+   * - G8
+     - The decoder's 8-bit N cannot hold n = 256, and a frame of 256 saturated
+       symbols would report a count of 0.
+     - Low
+     - N and SATURATED are 9 bits wide.
+     - ``directed_saturated`` (an n = 256 slot and an all-saturated frame)
+
+4.2 Design review
+-----------------
+
+The interface specification and the design description were then read against
+the requirements and the plan, and cases were worked through them by hand and
+with short scripts that are not kept in the repository. The RTL was not read,
+and no timing of the enumerator loop was estimated. The closed-form successor,
+with a new part bounded by the part above less one, agreed with a brute-force
+successor for every a_l from 9 to 127 and every cap and rem up to 127. An
+enumerator built from it reproduced the reference head order at n = 16, 17,
+18, 20, 24 and 40 for every LIM, and at n = 127 and 256 for 20 values of LIM.
+At n = 16 and 17 the minimal completion table marks exactly the weights that
+have no head, which at n = 16 are 1 to 8, 17, 18, 82, 83, 92 to 99 and 101 to
+127. Bounds lagging by 0 to 10 heads gave the reference result, LW, HW and
+abandoned flag on 600 random cases at n = 16 to 24 and r = 3 to 6. The budgets were recomputed, and the
+front end of an n = 256 frame takes about 76 cycles, so the rate of one frame
+per 100 cycles holds for H ≤ 32. The faults found are listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - GD1
+     - n = 256, LIM = 64 and one flip at rank 64, so the result is head (64)
+       with an empty tail at LW 64. H counts the 2,829 heads of weight 63 or
+       less, but (64) is the last of the 297 heads of weight 64, so the search
+       emits all 3,126 heads before it matches. The job takes about
+       67 + 3,126 = 3,193 cycles against a limit of 200 + 2,829 = 3,029. A
+       single flip at rank 60 misses by about 70 cycles, and flips at ranks 30
+       and 34 emit 239 heads beyond H.
+     - High
+     - None in the design. Those heads are guesses that come before the
+       result in the specified order, so a search of one head a cycle must
+       test them. H and the target stay as specified, and the miss is a known
+       issue with its measured figures (3,184 cycles against 3,029 at rank 64,
+       2,154 against 2,086 at rank 60).
+     - ``directed_late_head``, a listed known failure
+   * - GD2
+     - The design description takes the head successor from the plan without
+       stating it. The plan bounds a new part by the part above, as it bounds
+       the top level by min(n, LIM), which is inclusive. Read that way, head
+       (12 11 10) of weight 33 is followed by (12 12 9), with a repeated part,
+       instead of (13 11 9).
+     - Medium
+     - The design description states the closed form itself, with a new part
+       at most a_(l−1) − 1 below the top level and at most min(n, LIM) on it.
+     - Search unit testbench (every record against a partition reference at
+       n = 16, 17 and 256) and the head counts of abandoned jobs
+   * - GD3
+     - An APB write of a slot 1 column issues its row read in cycle c − 1, so
+       its write-back falls in cycle c + 1 or later. Ranking claims the memory
+       in cycle c and, as the front end is described, reads slot 0 rows on
+       consecutive cycles from c + 1. The write-back meets a row read on the
+       single port, and either the column write or that row is lost.
+     - Medium
+     - Placement and the row reads start only when the memory grants the
+       claim, after an access already started has written back, as the
+       specification requires. The design description states the handshake.
+     - Memory checker assertions (no access starts under a claim, no row read
+       before the grant) in every top-level test; ``directed_reload``
+   * - GD4
+     - Slot 0 column 3 has two flipped bits and column 5 has one. Row 0 gives
+       an uncorrectable and a corrected event in one cycle, and ECC_LOG keeps
+       column 5, the higher position, with UNCORRECTABLE clear. Software
+       follows the repair sequence, rewrites column 5 and enables the slot,
+       and the next job fails again at column 3. A corrected event in a later
+       row, for example at column 200, hides the uncorrectable one the same
+       way.
+     - Medium
+     - An uncorrectable event is kept in ECC_LOG over a corrected one, in the
+       same cycle and until VALID is cleared. When ECC_UNCORRECTABLE counted
+       more than one event, the repair sequence reads every column of the slot
+       over APB and rewrites each one that is not clean.
+     - ``directed_ecc_log``, ``directed_ecc_rmw``
+   * - GD5
+     - The latency limit is counted from the end of the older job's search,
+       which no port shows. A testbench written from the specification cannot
+       find that cycle without probing the search unit, so the case of a short
+       job queued behind an abandoned one cannot be measured as specified.
+     - Medium
+     - None. The target is kept as specified. The testbench finds the end of
+       the older job's search from the record handshake between the search
+       and the result unit, a net of the top level, and says so in its
+       documentation.
+     - ``worst_random256`` (a codeword frame behind an abandoned job) and the
+       latency check of every n = 256 folder
+   * - GD6
+     - A codeword frame matches at LW 0, so the bound is min(LIM, −1). If
+       LWbest − 1 is formed in the 7-bit LW width of the package, it reads 127
+       and the bound stays at LIM. At n = 256 and LIM = 64 the search then
+       walks all 3,126 heads with H = 0, about 3,190 cycles against 200. The
+       result is unchanged, so only the latency measurement can show it.
+     - Low
+     - No fault in the design, which holds the bound as LWbest, starting at
+       LIM + 1 in 8 bits, and stops when the next weight is at least that.
+     - ``smoke_codeword`` and ``worst_random256`` (codeword frames with
+       latency checked against 200 + H)
+   * - GD7
+     - n = 256 and TLAST on beat 0, after a frame whose magnitudes were all 5.
+       The eight received values are 31, so every level offset is 0, and
+       placement ranks the 248 stale magnitudes of the bank from 1 as well.
+       Positions 0 to 7 and 8 to 15 both get ranks 1 to 8, and ranks 249 to
+       256 are never given. The job fails with a length error, but its banks
+       are not rewritten as the design description states, and a permutation
+       or one-write-per-entry checker fires on a legal frame.
+     - Low
+     - Level b starts at n minus the number of positions at level b or above,
+       and the positions a short frame never sent read magnitude 0 from the
+       cleared bank, so the ranks of a short frame are still a permutation
+       and no bank entry is written twice. The checkers apply to every job.
+     - ``directed_frame_errors`` with every checker bound; the ranking unit
+       testbench (short frames)
+   * - GD8
+     - An abort is written a fixed number of cycles after a job's last beat,
+       and row 10 of its slot holds a corrected column. If an APB access had
+       started just before the claim, gather reaches row 10 a few cycles later
+       and the event is not logged, otherwise it is. The specification also
+       leaves open whether a row requested before the abort takes effect, but
+       delivered after, is checked.
+     - Low
+     - The specification states that an aborted job logs the events of a
+       prefix of its rows in row order, of any length.
+     - Not covered: no case flips a bit in a job that an abort can reach
+   * - GD9
+     - m_axis_tready is held low and every frame has a configuration error.
+       A FIFO of two results admits four jobs before the fifth first beat
+       waits, and a FIFO with room for two five-beat results holds ten
+       one-beat results and admits twelve. The specification allows both.
+       It also gives the beat count only for decoded and abandoned jobs, which
+       leaves a saturated result open.
+     - Low
+     - The FIFO holds two results of any length, and every result without an
+       error cause, a saturated one included, has 1 + ceil(n/64) beats.
+     - ``directed_fifo_full``, ``directed_saturated_beats``
+   * - GD10
+     - The proof that each job ends within a stated bound runs at n = 16 and
+       r = 4, and the abort tests need a limit for ABORT_DONE. The
+       specification gives a latency limit only at n = 256 and no time for an
+       abort to complete with the result stream ready.
+     - Low
+     - The specification states the abort completion time with
+       ``m_axis_tready`` held high (11 cycles). The latency target stays the
+       plan's, at n = 256, and the acceptance folders of smaller codes check
+       the same 200 + H as a measurement.
+     - Abort bound assertion of the control checker in every test;
+       ``directed_abort_jobs``; ``acceptance_short``, ``acceptance_golay24``
+       and ``acceptance_bch127``
