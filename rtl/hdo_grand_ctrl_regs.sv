@@ -417,38 +417,57 @@ module hdo_grand_ctrl_regs
   // ---------------------------------------------------------------------------
   // ECC events
   // ---------------------------------------------------------------------------
-  log_t                     last_event;
+  log_t                     corrected_last;
+  log_t                     uncorrectable_last;
   logic [EVENT_COUNT_W-1:0] corrected_events;
   logic [EVENT_COUNT_W-1:0] uncorrectable_events;
+  logic                     log_clear;
+  logic                     log_open;
 
-  // Columns come in position order, so the last valid one has the highest
-  // position of the row
+  // Columns come in position order, so the last valid one of each kind has
+  // the highest position of its kind in the row
   always_comb begin
-    last_event           = '0;
+    corrected_last       = '0;
+    uncorrectable_last   = '0;
     corrected_events     = '0;
     uncorrectable_events = '0;
     for (int column = 0; column < COLS_PER_ROW; column++) begin
-      if (gather_ctrl_ecc[column].valid) begin
-        last_event.valid         = 1'b1;
-        last_event.uncorrectable = gather_ctrl_ecc[column].uncorrectable;
-        last_event.slot          = gather_ctrl_ecc[column].slot;
-        last_event.column        = gather_ctrl_ecc[column].column;
-        last_event.syndrome      = gather_ctrl_ecc[column].syndrome;
-        if (gather_ctrl_ecc[column].uncorrectable) begin
-          uncorrectable_events = uncorrectable_events + 1'b1;
-        end else begin
-          corrected_events = corrected_events + 1'b1;
-        end
+      if (gather_ctrl_ecc[column].valid && gather_ctrl_ecc[column].uncorrectable) begin
+        uncorrectable_last = '{
+            valid: 1'b1,
+            uncorrectable: 1'b1,
+            slot: gather_ctrl_ecc[column].slot,
+            column: gather_ctrl_ecc[column].column,
+            syndrome: gather_ctrl_ecc[column].syndrome
+        };
+        uncorrectable_events = uncorrectable_events + 1'b1;
+      end
+      if (gather_ctrl_ecc[column].valid && !gather_ctrl_ecc[column].uncorrectable) begin
+        corrected_last = '{
+            valid: 1'b1,
+            uncorrectable: 1'b0,
+            slot: gather_ctrl_ecc[column].slot,
+            column: gather_ctrl_ecc[column].column,
+            syndrome: gather_ctrl_ecc[column].syndrome
+        };
+        corrected_events = corrected_events + 1'b1;
       end
     end
   end
 
+  // A corrected event is judged against the log as it stands after a clear in
+  // the same cycle, so a clearing write lets it replace an uncorrectable entry
+  assign log_clear = write_hit[index_of(ADDR_ECC_LOG)] && masked_wdata[31];
+  assign log_open  = !ecc_log.valid || !ecc_log.uncorrectable || log_clear;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ecc_log <= '0;
-    end else if (last_event.valid) begin
-      ecc_log <= last_event;
-    end else if (write_hit[index_of(ADDR_ECC_LOG)] && masked_wdata[31]) begin
+    end else if (uncorrectable_last.valid) begin
+      ecc_log <= uncorrectable_last;
+    end else if (corrected_last.valid && log_open) begin
+      ecc_log <= corrected_last;
+    end else if (log_clear) begin
       ecc_log.valid <= 1'b0;
     end
   end
