@@ -506,8 +506,12 @@ sizing:
 cases:
 	$(GEN_CASES)
 
+# One table for each block, each drawn over its own units
 mutants:
-	@dv/mutants/run.sh dv/mutants/table.tsv $(BUILD)/mutants --jobs $(JOBS)
+	@failed=0; \
+	dv/mutants/run.sh dv/mutants/table.tsv $(BUILD)/mutants --jobs $(JOBS) || failed=1; \
+	dv/mutants/run.sh dv/mutants/grand_table.tsv $(BUILD)/mutants-grand --jobs $(JOBS) || failed=1; \
+	exit $$failed
 
 # Draws from the present design into the build folder, for a look at the draw
 mutants-dry:

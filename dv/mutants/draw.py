@@ -16,7 +16,13 @@ COLUMNS = ["id", "file", "line", "old", "new", "test", "kind", "operator"]
 
 # The package holds only types and the top only wiring. The RAM model stands
 # in for a macro and is not taped out.
-EXCLUDED = {"rtl/hdo_pkg.sv", "rtl/hdo_top.sv", "rtl/hdo_ram_sp_model.sv"}
+EXCLUDED = {
+    "rtl/hdo_pkg.sv",
+    "rtl/hdo_top.sv",
+    "rtl/hdo_ram_sp_model.sv",
+    "rtl/hdo_grand_pkg.sv",
+    "rtl/hdo_grand_top.sv",
+}
 
 # Test of make test expected to catch a fault in each file
 DEFAULT_TEST = "top/golay_stop_off"
@@ -36,6 +42,16 @@ TESTS = {
     "rtl/hdo_secded_enc.sv": "top/ecc_events",
     "rtl/hdo_secded_dec.sv": "top/ecc_events",
     "rtl/hdo_reset_sync.sv": "top/registers",
+    "rtl/hdo_grand_ingest.sv": "top/grand/directed_frame_errors",
+    "rtl/hdo_grand_rank.sv": "unit/grand_rank",
+    "rtl/hdo_grand_gather.sv": "top/grand/directed_codes",
+    "rtl/hdo_grand_search.sv": "unit/grand_search",
+    "rtl/hdo_grand_search_enum.sv": "unit/grand_search",
+    "rtl/hdo_grand_ctrl.sv": "top/grand/directed_codes",
+    "rtl/hdo_grand_ctrl_regs.sv": "top/grand/directed_registers",
+    "rtl/hdo_grand_ctrl_mem.sv": "top/grand/directed_ecc_rmw",
+    "rtl/hdo_grand_ctrl_seq.sv": "top/grand/directed_abort",
+    "rtl/hdo_grand_ctrl_result.sv": "top/grand/directed_fifo_full",
 }
 
 # -----------------------------------------------------------------------------
@@ -204,7 +220,7 @@ def mutate(text, number):
 # -----------------------------------------------------------------------------
 # Draw
 # -----------------------------------------------------------------------------
-def unit_files(list_path):
+def unit_files(list_path, skipped=()):
     files = []
     with open(list_path) as handle:
         for line in handle:
@@ -213,7 +229,7 @@ def unit_files(list_path):
                 continue
             if line.startswith(("-", "+")):
                 sys.exit(f"{list_path}: option not supported: {line}")
-            if line not in EXCLUDED:
+            if line not in EXCLUDED and line not in skipped:
                 files.append(line)
     return files
 
@@ -249,11 +265,11 @@ def candidates(files):
     return control, datapath
 
 
-def random_source(path):
+def random_source(path, seed):
     """A fixed byte stream for shuf, from the seed alone."""
     with open(path, "wb") as handle:
         for counter in range(1 << 14):
-            handle.write(hashlib.sha256(f"{SEED}:{counter}".encode()).digest())
+            handle.write(hashlib.sha256(f"{seed}:{counter}".encode()).digest())
 
 
 def shuffle(entries, count, source):
@@ -293,6 +309,11 @@ def main():
         "--add", action="store_true", help="top up an existing table to --count rows"
     )
     parser.add_argument("--dry-run", action="store_true", help="note that the draw is a trial")
+    parser.add_argument("--seed", default=SEED, help="seed of the line draw")
+    parser.add_argument("--prefix", default="m", help="letter of the row ids")
+    parser.add_argument(
+        "--skip-list", help="a file list whose files are not drawn from (another table's)"
+    )
     args = parser.parse_args()
 
     existing = read_table(args.table)
@@ -300,13 +321,14 @@ def main():
         sys.exit(f"{args.table} exists; rows are only added, with --add")
 
     taken = {f"{row['file']}:{row['line']}" for row in existing}
-    control, datapath = candidates(unit_files(args.list))
+    skipped = unit_files(args.skip_list) if args.skip_list else ()
+    control, datapath = candidates(unit_files(args.list, skipped))
     control = [entry for entry in control if entry not in taken]
     datapath = [entry for entry in datapath if entry not in taken]
 
     with tempfile.TemporaryDirectory() as folder:
         source = os.path.join(folder, "random.bin")
-        random_source(source)
+        random_source(source, args.seed)
         # Half of the whole table is control logic, counting the rows it has
         half = args.count // 2
         have_control = sum(1 for row in existing if row["kind"] == "control")
@@ -315,7 +337,7 @@ def main():
         drawn = [(entry, "control") for entry in shuffle(control, need_control, source)]
         drawn += [(entry, "datapath") for entry in shuffle(datapath, need_datapath, source)]
 
-    next_id = 1 + max((int(row["id"][1:]) for row in existing), default=0)
+    next_id = 1 + max((int(row["id"][len(args.prefix):]) for row in existing), default=0)
     new_rows = []
     for entry, kind in drawn:
         path, number = entry.rsplit(":", 1)
@@ -324,7 +346,7 @@ def main():
         operator, new = mutate(code, next_id)
         new_rows.append(
             {
-                "id": f"m{next_id:02d}",
+                "id": f"{args.prefix}{next_id:02d}",
                 "file": path,
                 "line": number,
                 "old": code,

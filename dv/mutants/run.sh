@@ -124,6 +124,7 @@ run_one() {
   else
     case "$test" in
       unit/*) bench=${test#unit/}; select=(UNITS="$bench" CASES=) ;;
+      top/grand/*) bench=grand; select=(UNITS= CASES="${test#top/}") ;;
       top/*) bench=top; select=(UNITS= CASES="${test#top/}") ;;
       *) bench="" ;;
     esac
