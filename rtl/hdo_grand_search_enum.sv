@@ -148,11 +148,12 @@ module hdo_grand_search_enum
   localparam open_table_t SPREAD_OPEN = spread_open(SPREAD_LEAST);
 
   // ---------------------------------------------------------------------------
-  // Level flags
+  // Level records
   // ---------------------------------------------------------------------------
   // Each level holds, beside its part and rem, whether it can grow and which
   // move it would take, so the one-cycle loop only picks the deepest growing
-  // level and selects precomputed next states.
+  // level and selects precomputed next states. It also holds every table
+  // entry of its rem that a move needs, so no table lookup sits in the loop.
   localparam int CHOICES = LEVELS + 1;
   localparam int MERGE = 0;
   localparam int STEP = 1;
@@ -168,17 +169,28 @@ module hdo_grand_search_enum
     logic [CHOICES-1:0] choice;
   } flags_t;
 
+  // Growth terms of a level that do not depend on the part above it
+  typedef struct packed {
+    logic [PART_W-1:0]           part;
+    logic                        merge;
+    logic [SPREAD:1]             fits;
+    logic [SPREAD:1]             jump;
+    logic [SPREAD:1][PART_W-1:0] least;
+  } view_t;
+
+  // info is the spread of rem. refill is the level as the step of the level
+  // above leaves it, the minimal completion of rem - 1.
   typedef struct packed {
     logic [PART_W-1:0] part;
     logic [PART_W-1:0] rem;
     flags_t            flags;
+    rem_info_t         info;
+    view_t             refill;
   } level_t;
 
   typedef level_t [LEVELS-1:0] stack_t;
   typedef stack_t [SUMS-1:0] stack_table_t;
   typedef stack_t [WEIGHTS-1:0] weight_stack_table_t;
-  typedef rem_info_t [SUMS-1:0] info_table_t;
-  typedef rem_info_t [WEIGHTS-1:0] weight_info_table_t;
 
   function automatic rem_info_t rem_info(logic [PART_W-1:0] rem);
     rem_info_t info;
@@ -190,25 +202,45 @@ module hdo_grand_search_enum
   endfunction
 
   // A level grows to the least value above its part that leaves a sum the
-  // levels below can still hold. Larger j gives the smaller value, so the
-  // last open j wins. Level l is given only the j that its lower levels can
-  // hold, since a tenth part would take the weight past 127.
-  function automatic flags_t level_flags(logic [PART_W-1:0] part, logic [PART_W-1:0] rem,
-                                         logic [PART_W-1:0] below, logic [ABOVE_W-1:0] above,
-                                         int level, rem_info_t info);
+  // levels below can still hold. Level l is given only the j that its lower
+  // levels can hold, since a tenth part would take the weight past 127.
+  function automatic view_t level_view(logic [PART_W-1:0] part, logic [PART_W-1:0] below, int level,
+                                       rem_info_t info);
+    view_t              view;
+    logic  [PART_W-1:0] part_step;
+
+    part_step  = part + PART_W'(1);
+    view.part  = part;
+    view.merge = part != 0 && below != 0;
+    for (int j = 1; j <= SPREAD; j++) begin
+      view.fits[j]  = part != 0 && info.open[j] && j < LEVELS - level && int'(below) > least_sum(j);
+      view.jump[j]  = info.least[j] > part_step;
+      view.least[j] = info.least[j];
+    end
+    return view;
+  endfunction
+
+  // Larger j gives the smaller value, so the last open j wins. Level 0 is
+  // bounded by the cap itself (at_most) rather than by a part above it.
+  function automatic flags_t view_flags(view_t view, logic [PART_W-1:0] rem,
+                                        logic [ABOVE_W-1:0] above, bit at_most = 1'b0);
     flags_t              flags;
     logic   [PART_W-1:0] part_step;
     logic                merge;
     logic   [  SPREAD:1] fits;
-    logic   [  SPREAD:1] jump;
     logic   [  SPREAD:1] pick;
 
-    part_step = part + PART_W'(1);
-    merge = part != 0 && below != 0 && ABOVE_W'(rem) < above;
-    for (int j = 1; j <= SPREAD; j++) begin
-      fits[j] = part != 0 && info.open[j] && j < LEVELS - level && int'(below) > least_sum(j) &&
-          ABOVE_W'(part_step) < above && ABOVE_W'(info.least[j]) < above;
-      jump[j] = info.least[j] > part_step;
+    part_step = view.part + PART_W'(1);
+    if (at_most) begin
+      merge = view.merge && ABOVE_W'(rem) <= above;
+      for (int j = 1; j <= SPREAD; j++) begin
+        fits[j] = view.fits[j] && ABOVE_W'(part_step) <= above && ABOVE_W'(view.least[j]) <= above;
+      end
+    end else begin
+      merge = view.merge && ABOVE_W'(rem) < above;
+      for (int j = 1; j <= SPREAD; j++) begin
+        fits[j] = view.fits[j] && ABOVE_W'(part_step) < above && ABOVE_W'(view.least[j]) < above;
+      end
     end
     for (int j = 1; j <= SPREAD; j++) begin
       pick[j] = fits[j] && (fits >> j) == 0;
@@ -221,12 +253,48 @@ module hdo_grand_search_enum
     end else begin
       flags.grow = 1'b1;
       for (int j = 1; j <= SPREAD; j++) begin
-        flags.choice[STEP+j] = pick[j] && jump[j];
+        flags.choice[STEP+j] = pick[j] && view.jump[j];
       end
-      flags.choice[STEP] = (pick & jump) == 0;
+      flags.choice[STEP] = (pick & view.jump) == 0;
     end
     return flags;
   endfunction
+
+  function automatic flags_t level_flags(logic [PART_W-1:0] part, logic [PART_W-1:0] rem,
+                                         logic [PART_W-1:0] below, logic [ABOVE_W-1:0] above,
+                                         int level, rem_info_t info, bit at_most = 1'b0);
+    return view_flags(level_view(part, below, level, info), rem, above, at_most);
+  endfunction
+
+  // Table entries held with a rem. A level with no part has none.
+  typedef rem_info_t [SUMS-1:0] info_table_t;
+  typedef view_t [LEVELS-1:0][SUMS-1:0] refill_table_t;
+
+  function automatic info_table_t info_table();
+    info_table_t table_out;
+    table_out[0] = '0;
+    for (int rem = 1; rem < SUMS; rem++) begin
+      table_out[rem] = rem_info(PART_W'(rem));
+    end
+    return table_out;
+  endfunction
+
+  function automatic refill_table_t refill_table();
+    refill_table_t              table_out;
+    logic          [PART_W-1:0] below;
+    for (int level = 0; level < LEVELS; level++) begin
+      table_out[level][0] = '0;
+      for (int rem = 1; rem < SUMS; rem++) begin
+        below = (level < LEVELS - 1) ? FILL_REM[rem-1][1] : '0;
+        table_out[level][rem] =
+            level_view(FILL_PART[rem-1][0], below, level, rem_info(PART_W'(rem - 1)));
+      end
+    end
+    return table_out;
+  endfunction
+
+  localparam info_table_t INFO = info_table();
+  localparam refill_table_t REFILL = refill_table();
 
   // Minimal completion of sum on levels first and below. The flags of the
   // first level depend on the part above it and are left clear here.
@@ -235,8 +303,10 @@ module hdo_grand_search_enum
     logic [PART_W-1:0] below;
     fill = '0;
     for (int level = first; level < LEVELS; level++) begin
-      fill[level].part = FILL_PART[sum][level-first];
-      fill[level].rem  = FILL_REM[sum][level-first];
+      fill[level].part   = FILL_PART[sum][level-first];
+      fill[level].rem    = FILL_REM[sum][level-first];
+      fill[level].info   = INFO[fill[level].rem];
+      fill[level].refill = REFILL[level][fill[level].rem];
     end
     for (int level = first + 1; level < LEVELS; level++) begin
       below = (level < LEVELS - 1) ? fill[level+1].rem : '0;
@@ -246,8 +316,7 @@ module hdo_grand_search_enum
           below,
           ABOVE_W'(fill[level-1].part),
           level,
-          rem_info(
-              fill[level].rem)
+          INFO[fill[level].rem]
       );
     end
     return fill;
@@ -276,7 +345,8 @@ module hdo_grand_search_enum
     return table_out;
   endfunction
 
-  // Lower levels after a step of level grown, by the rem of the level below
+  // Lower levels after a step of level grown, by the rem of the level below.
+  // The flags of the level below are left to the refill view.
   function automatic stack_table_t step_table(int grown);
     stack_table_t table_out;
     table_out[0] = '0;
@@ -286,19 +356,16 @@ module hdo_grand_search_enum
     return table_out;
   endfunction
 
-  function automatic info_table_t step_info();
-    info_table_t table_out;
-    table_out = '0;
-    for (int rem = 1; rem < SUMS; rem++) begin
-      table_out[rem] = rem_info(PART_W'(rem - 1));
-    end
-    return table_out;
-  endfunction
-
   // Weights 1 to 8 have no head, so weight 0 is followed by 9
-  function automatic int start_sum_of(int weight_now);
+  function automatic int following_of(int weight_now);
     logic [WEIGHT_W-1:0] following;
     following = (weight_now == 0) ? WEIGHT_W'(HEAD_PART_MIN) : WEIGHT_W'(weight_now + 1);
+    return int'(following);
+  endfunction
+
+  function automatic int start_sum_of(int weight_now);
+    logic [WEIGHT_W-1:0] following;
+    following = WEIGHT_W'(following_of(weight_now));
     return following[WEIGHT_W-1] ? LIM_MAX : int'(following[PART_W-1:0]);
   endfunction
 
@@ -310,17 +377,65 @@ module hdo_grand_search_enum
     return table_out;
   endfunction
 
-  function automatic weight_info_table_t start_info();
-    weight_info_table_t table_out;
+  // Level 0 of the start two weights on, loaded when the weight moves so
+  // that its flags can be worked out from flops a cycle ahead
+  typedef struct packed {
+    view_t             view;
+    logic [PART_W-1:0] part;
+    logic [PART_W-1:0] rem;
+  } ahead_t;
+
+  typedef ahead_t [WEIGHTS-1:0] ahead_table_t;
+
+  function automatic ahead_t ahead_of(logic [PART_W-1:0] part, logic [PART_W-1:0] rem,
+                                      logic [PART_W-1:0] below);
+    ahead_t entry;
+    entry.view = level_view(part, below, 0, rem_info(rem));
+    entry.part = part;
+    entry.rem  = rem;
+    return entry;
+  endfunction
+
+  function automatic ahead_table_t ahead_table(weight_stack_table_t start_in);
+    ahead_table_t table_out;
+    int           following;
     for (int weight_now = 0; weight_now < WEIGHTS; weight_now++) begin
-      table_out[weight_now] = rem_info(PART_W'(start_sum_of(weight_now)));
+      following = following_of(following_of(weight_now));
+      table_out[weight_now] = ahead_of(start_in[following][0].part, start_in[following][0].rem,
+                                       start_in[following][1].rem);
     end
     return table_out;
   endfunction
 
-  localparam info_table_t STEP_INFO = step_info();
+  // Fields that no move reads: the refill of level 0, the spread of the last
+  // level and every j that a level cannot take
+  function automatic stack_t used_fields();
+    stack_t used;
+    used = '1;
+    used[0].refill = '0;
+    used[LEVELS-1].info = '0;
+    for (int level = 0; level < LEVELS; level++) begin
+      for (int j = 1; j <= SPREAD; j++) begin
+        if (j >= LEVELS - level) begin
+          used[level].info.least[j]   = '0;
+          used[level].info.open[j]    = 1'b0;
+          used[level].refill.fits[j]  = 1'b0;
+          used[level].refill.jump[j]  = 1'b0;
+          used[level].refill.least[j] = '0;
+        end
+      end
+    end
+    return used;
+  endfunction
+
   localparam weight_stack_table_t START_STACK = start_table();
-  localparam weight_info_table_t START_INFO = start_info();
+  localparam ahead_table_t AHEAD = ahead_table(START_STACK);
+  localparam ahead_t FIRST_AHEAD = ahead_of(
+      START_STACK[HEAD_PART_MIN][0].part,
+      START_STACK[HEAD_PART_MIN][0].rem,
+      START_STACK[HEAD_PART_MIN][1].rem
+  );
+  localparam stack_t USED = used_fields();
 
   // ---------------------------------------------------------------------------
   // State
@@ -328,16 +443,21 @@ module hdo_grand_search_enum
   logic                  running;
   logic                  head_ok;
   logic   [WEIGHT_W-1:0] weight;
+  stack_t                stack_q;
   stack_t                stack;
 
-  // Copies of each rem, one per table that it indexes,
-  // keep the fan-out of these flops low. Copy 0 of a rem feeds the level's
-  // own moves, copy j the jump by j parts and the last copy the step of the
-  // level above.
+  // Copies of each rem, one per table that it indexes, keep the fan-out of
+  // these flops low. Copy 0 of a rem feeds the level's own moves, copy j the
+  // jump by j parts and the last copy the step of the level above. The refill
+  // fields of each table are indexed by a second set.
   localparam int COPIES = SPREAD + 2;
   logic [LEVELS-1:0][COPIES-1:0][PART_W-1:0] rem_copy;
+  logic [LEVELS-1:0][COPIES-1:0][PART_W-1:0] refill_copy;
 
   logic                                      in_bound;
+
+  // Unread fields are masked off so synthesis removes their flops
+  assign stack = stack_q & USED;
 
   // A small cap leaves the top weights without heads, so the walk also ends
   // above the heaviest head instead of stepping through them.
@@ -356,8 +476,9 @@ module hdo_grand_search_enum
   // Candidate next states
   // ---------------------------------------------------------------------------
   // Every move of every level is worked out from the registered state in
-  // parallel, as a table of a registered rem where it can be, so no table
-  // lookup follows the winner select.
+  // parallel. Lower levels come from tables of a registered rem, and the moved
+  // level and the one below it compare registered table entries against the
+  // part above.
   logic   [LEVELS-1:0]              grow;
   stack_t [LEVELS-1:0][CHOICES-1:0] move_stack;
 
@@ -367,91 +488,103 @@ module hdo_grand_search_enum
     // Merge into one part
     always_comb begin
       move_stack[level][MERGE] = '0;
+      move_stack[level][MERGE][level] = stack[level];
       move_stack[level][MERGE][level].part = stack[level].rem;
-      move_stack[level][MERGE][level].rem = stack[level].rem;
+      move_stack[level][MERGE][level].flags = '0;
     end
 
     // The last level has no level below to take from, so it never grows
     if (level < LEVELS - 1) begin : g_moves
       localparam stack_table_t STEP_STACK = step_table(level);
-      logic      [ABOVE_W-1:0] above;
-      logic      [ PART_W-1:0] below;
-      rem_info_t               info;
-      logic      [ PART_W-1:0] step_part;
-      logic      [ PART_W-1:0] fill_below;
-      stack_t                  fill;
+      logic   [ABOVE_W-1:0] above;
+      logic   [ PART_W-1:0] rem;
+      logic   [ PART_W-1:0] below;
+      logic   [ PART_W-1:0] step_part;
+      logic   [ PART_W-1:0] refill_rem;
+      stack_t               fill;
+      stack_t               fill_refill;
 
-      assign above = (level == 0) ? ABOVE_W'(cap) + ABOVE_W'(1)
-                                  : ABOVE_W'(stack[(level+LEVELS-1)%LEVELS].part);
+      assign above = (level == 0) ? ABOVE_W'(cap) : ABOVE_W'(stack[(level+LEVELS-1)%LEVELS].part);
+      assign rem = rem_copy[level][0];
       assign below = rem_copy[level+1][COPIES-1];
-      assign info = rem_info(rem_copy[level][0]);
 
       // Step by one, lower levels refilled with the rem less one
       assign step_part = stack[level].part + PART_W'(1);
+      assign refill_rem = rem_copy[level+1][0] - PART_W'(1);
       assign fill = STEP_STACK[below];
-      assign fill_below = (level + 1 < LEVELS - 1) ? fill[(level+2)%LEVELS].rem : '0;
+      assign fill_refill = STEP_STACK[refill_copy[level+1][COPIES-1]];
 
       always_comb begin
         move_stack[level][STEP] = fill;
+        for (int lower = level + 1; lower < LEVELS; lower++) begin
+          move_stack[level][STEP][lower].refill = fill_refill[lower].refill;
+        end
+        move_stack[level][STEP][level] = stack[level];
         move_stack[level][STEP][level].part = step_part;
-        move_stack[level][STEP][level].rem = stack[level].rem;
-        move_stack[level][STEP][level].flags =
-            level_flags(step_part, stack[level].rem, below - PART_W'(1), above, level, info);
-        move_stack[level][STEP][level+1].flags = level_flags(
-          fill[level+1].part,
-          fill[level+1].rem,
-          fill_below,
-          ABOVE_W'(step_part),
-          level + 1,
-          STEP_INFO[below]
-        );
+        move_stack[level][STEP][level].flags = level_flags(
+            step_part, rem, below - PART_W'(1), above, level, stack[level].info, level == 0);
+        move_stack[level][STEP][level+1].flags =
+            view_flags(stack[level+1].refill, refill_rem, ABOVE_W'(step_part));
       end
 
-      // Jump to the least value that leaves room for j parts below
+      // Jump to the least value that leaves room for j parts below. A jump is
+      // only taken when it is open, so the least value is within the rem.
       for (genvar j = 1; j <= SPREAD; j++) begin : g_jump
         if (j < LEVELS - level) begin : g_open
           localparam stack_table_t JUMP_STACK = jump_table(level, j);
+          logic   [PART_W-1:0] least;
+          stack_t              jump_refill;
+
+          assign least = stack[level].info.least[j];
+          assign jump_refill = JUMP_STACK[refill_copy[level][j]];
 
           always_comb begin
             move_stack[level][STEP+j] = JUMP_STACK[rem_copy[level][j]];
-            move_stack[level][STEP+j][level].part = info.least[j];
-            move_stack[level][STEP+j][level].rem = stack[level].rem;
-            move_stack[level][STEP+j][level].flags = level_flags(
-              info.least[j],
-              stack[level].rem,
-              SPREAD_REST[j][rem_copy[level][j]],
-              above,
-              level,
-              info
-            );
+            for (int lower = level + 1; lower < LEVELS; lower++) begin
+              move_stack[level][STEP+j][lower].refill = jump_refill[lower].refill;
+            end
+            move_stack[level][STEP+j][level] = stack[level];
+            move_stack[level][STEP+j][level].part = least;
+            move_stack[level][STEP+j][level].flags =
+                level_flags(least, rem, rem - least, above, level, stack[level].info, level == 0);
           end
         end else begin : g_closed
           assign move_stack[level][STEP+j] = '0;
         end
       end
     end else begin : g_last
-      assign move_stack[level][CHOICES-1:STEP] = '0;
+      for (genvar choice = STEP; choice < CHOICES; choice++) begin : g_none
+        assign move_stack[level][choice] = '0;
+      end
     end
   end
 
   // Next weight from its minimal completion
+  // The level-0 flags of a start compare the table against the cap, which is
+  // too slow in front of the select. They are worked out a weight ahead from
+  // the table entry held in ahead and kept in start_flags, since the weight
+  // only moves on when no level grows.
   stack_t start_stack;
   logic   start_ok;
+  ahead_t ahead;
+  logic   ahead_ok;
+  flags_t ahead_flags;
+  flags_t start_flags;
+  logic   start_gate;
 
   always_comb begin
     start_stack = START_STACK[weight];
     start_ok = start_stack[0].part <= cap;
-    start_stack[0].flags = level_flags(
-      start_stack[0].part,
-      start_stack[0].rem,
-      start_stack[1].rem,
-      ABOVE_W'(cap) + ABOVE_W'(1),
-      0,
-      START_INFO[weight]
-    );
-    for (int level = 0; level < LEVELS; level++) begin
-      if (!start_ok) start_stack[level].flags = '0;
+    start_stack[0].flags = start_flags;
+    for (int level = 1; level < LEVELS; level++) begin
+      if (!start_gate) start_stack[level].flags = '0;
     end
+  end
+
+  always_comb begin
+    ahead_ok = ahead.part <= cap;
+    ahead_flags = view_flags(ahead.view, ahead.rem, ABOVE_W'(cap), 1'b1);
+    if (!ahead_ok) ahead_flags = '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -459,37 +592,75 @@ module hdo_grand_search_enum
   // ---------------------------------------------------------------------------
   // The deepest growing level wins. Levels above it keep their state and
   // flags, which depend only on themselves and the levels above.
-  logic   [  LEVELS-1:0]              winner;
-  logic   [  LEVELS-1:0]              deeper;
-  logic                               next_weight;
-  logic   [  LEVELS-1:0][CHOICES-1:0] select;
-  logic   [WEIGHT_W-1:0]              weight_next;
-  stack_t                             stack_next;
+  //
+  // The spread and refill fields take their select from their own copies of
+  // the level flags. One set of select nets for the whole record would drive
+  // over a thousand loads each.
+  localparam int CORE = 0;
+  localparam int SPREADS = 1;
+  localparam int REFILL_LEAST = 2;
+  localparam int REFILL_TERMS = 3;
+  localparam int GROUPS = 4;
 
-  always_comb begin
-    for (int level = 0; level < LEVELS; level++) begin
-      deeper[level] = (grow >> (level + 1)) != 0;
-      winner[level] = grow[level] && !deeper[level];
-      for (int choice = 0; choice < CHOICES; choice++) begin
-        select[level][choice] = winner[level] && stack[level].flags.choice[choice];
-      end
-    end
-    next_weight = grow == 0;
-  end
+  flags_t [  GROUPS-1:1][LEVELS-1:0] flags_copy;
+  logic                              next_weight;
+  logic   [WEIGHT_W-1:0]             weight_next;
+  stack_t [  GROUPS-1:0]             group_next;
+  stack_t                            stack_next;
 
+  assign next_weight = grow == 0;
   assign weight_next = (weight == 0) ? WEIGHT_W'(HEAD_PART_MIN) : weight + WEIGHT_W'(1);
 
-  // One-hot AND-OR select of the next state of every level
-  always_comb begin
-    for (int level = 0; level < LEVELS; level++) begin
-      stack_next[level] = {$bits(level_t) {deeper[level]}} & stack[level];
-      stack_next[level] |= {$bits(level_t) {next_weight}} & start_stack[level];
-      for (int grown = 0; grown <= level; grown++) begin
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    flags_t [LEVELS-1:0]              flags;
+    logic   [LEVELS-1:0]              deeper;
+    logic   [LEVELS-1:0]              winner;
+    logic   [LEVELS-1:0][CHOICES-1:0] select;
+    logic                             restart;
+
+    for (genvar level = 0; level < LEVELS; level++) begin : g_flags
+      if (group == CORE) begin : g_core
+        assign flags[level] = stack[level].flags;
+      end else begin : g_copy
+        assign flags[level] = flags_copy[group][level];
+      end
+    end
+
+    always_comb begin
+      for (int level = 0; level < LEVELS; level++) begin
+        deeper[level] = 1'b0;
+        for (int lower = level + 1; lower < LEVELS; lower++) begin
+          deeper[level] |= flags[lower].grow;
+        end
+        winner[level] = flags[level].grow && !deeper[level];
         for (int choice = 0; choice < CHOICES; choice++) begin
-          stack_next[level] |= {$bits(level_t) {select[grown][choice]}} &
-              move_stack[grown][choice][level];
+          select[level][choice] = winner[level] && flags[level].choice[choice];
         end
       end
+      restart = !deeper[0] && !flags[0].grow;
+    end
+
+    // One-hot AND-OR select of the next state of every level
+    always_comb begin
+      for (int level = 0; level < LEVELS; level++) begin
+        group_next[group][level] = {$bits(level_t) {deeper[level]}} & stack[level];
+        group_next[group][level] |= {$bits(level_t) {restart}} & start_stack[level];
+        for (int grown = 0; grown <= level; grown++) begin
+          for (int choice = 0; choice < CHOICES; choice++) begin
+            group_next[group][level] |= {$bits(level_t) {select[grown][choice]}} &
+                move_stack[grown][choice][level];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int level = 0; level < LEVELS; level++) begin
+      stack_next[level]              = group_next[CORE][level];
+      stack_next[level].info         = group_next[SPREADS][level].info;
+      stack_next[level].refill       = group_next[REFILL_TERMS][level].refill;
+      stack_next[level].refill.least = group_next[REFILL_LEAST][level].refill.least;
     end
   end
 
@@ -508,18 +679,40 @@ module hdo_grand_search_enum
     end
   end
 
+  // The cap is only valid from the cycle after start. The weight-0 start is a
+  // single part with no level below, so its flags are clear under any cap.
+  always_ff @(posedge clk) begin
+    if (start) begin
+      start_flags <= '0;
+      start_gate  <= 1'b0;
+      ahead       <= FIRST_AHEAD;
+    end else if (running && next_weight) begin
+      start_flags <= ahead_flags;
+      start_gate  <= ahead_ok;
+      ahead       <= AHEAD[weight];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (start) begin
       weight <= '0;
       head_ok <= 1'b1;
-      stack <= '0;
+      stack_q <= '0;
+      flags_copy <= '0;
       rem_copy <= '0;
+      refill_copy <= '0;
     end else if (running) begin
       weight  <= next_weight ? weight_next : weight;
       head_ok <= next_weight ? start_ok : head_ok;
-      stack   <= stack_next;
+      stack_q <= stack_next;
+      for (int group = 1; group < GROUPS; group++) begin
+        for (int level = 0; level < LEVELS; level++) begin
+          flags_copy[group][level] <= stack_next[level].flags;
+        end
+      end
       for (int level = 0; level < LEVELS; level++) begin
         rem_copy[level] <= {COPIES{stack_next[level].rem}};
+        refill_copy[level] <= {COPIES{stack_next[level].rem}};
       end
     end
   end
