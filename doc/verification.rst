@@ -1037,25 +1037,40 @@ started has no verdict and fails. The measured tasks are listed in the
 following table, with the times of the CI run of section 6.4 on a shared
 machine.
 
-=============  ============================  ===============  =====================
-Task           Proof                         Engine           Result
-=============  ============================  ===============  =====================
-flow_prove     Unbounded                     abc pdr          Pass, 394 s
-flow_cover     Cover, depth 24               smtbmc bitwuzla  Pass, 15 s
-gje_prove      Unbounded, induction length   smtbmc bitwuzla  Pass, 171 s
-               4
-gje_cover      Cover, depth 40               smtbmc bitwuzla  Pass, 21 s
-rank_n01 to    Bounded, depth 12, one task   btor btormc      Pass, 10, 17 and
-rank_n03       per job length 1 to 3                          157 s
-rank_n04       Bounded, depth 12, job        smtbmc bitwuzla  Pass, 154 s
-               length 4
-=============  ============================  ===============  =====================
+==============  ============================  ===============  =====================
+Task            Proof                         Engine           Result
+==============  ============================  ===============  =====================
+flow_prove      Unbounded                     abc pdr          Pass, 394 s
+flow_cover      Cover, depth 24               smtbmc bitwuzla  Pass, 15 s
+gje_prove       Unbounded, induction length   smtbmc bitwuzla  Pass, 171 s
+                4
+gje_cover       Cover, depth 40               smtbmc bitwuzla  Pass, 21 s
+rank_n01 to     Bounded, depth 12, one task   btor btormc      Pass, 5, 14 and
+rank_n03        per job length 1 to 3                          94 s
+rank_n04        Bounded, depth 12, job        smtbmc bitwuzla  Pass, 297 s
+                length 4
+rank_histogram  Bounded, depth 8              smtbmc bitwuzla  Pass, 41 s
+rank_suffix     Bounded, depth 11             smtbmc bitwuzla  Pass, 45 s
+rank_place      Bounded, depth 16             smtbmc bitwuzla  Pass, 269 s
+rank_bank       Bounded, depth 17             smtbmc bitwuzla  Pass, 21 s
+rank_perm       Bounded, depth 17             smtbmc bitwuzla  Pass, 91 s
+rank_order      Unbounded, induction length   smtbmc bitwuzla  Pass, 24 s
+                1
+==============  ============================  ===============  =====================
+
+The ranking rows were measured later than the others, by ``make formal`` with
+``FORMAL_JOBS=formal/rank/rank.sby`` and JOBS=2 on an 8-core machine under a
+load of about 10. Their times run from the start of the engine to the verdict
+in each task's log, because the times that ``formal.py`` reports also count
+the wait for a free process. The whole file took 475 s.
 
 The proofs check the following properties at NMAX = 16 and KMAX = 8.
 
 * Ranking (``formal/rank``): the ranks written form a permutation of the n
   positions, they follow the coarse magnitude in descending order with ties in
-  position order, and the job completes within its latency.
+  position order, and the job completes within its latency. Tasks n01 to n04
+  check one whole job of each length from 1 to 4. The other tasks prove the
+  same for every length from 1 to 16 by parts, as described below.
 * Reduction (``formal/gje``): pivot columns remain unit vectors, pivots plus
   deferred columns equal the columns processed, and the working rows stay in
   the row space of the loaded rows, checked against a shadow transform.
@@ -1070,17 +1085,75 @@ The proofs check the following properties at NMAX = 16 and KMAX = 8.
   ``hdo_flow_chk`` asserts those assumptions against the real units in every
   top-level test.
 
-``make formal`` is part of CI. The ranking proof covers job lengths 1 to 4
-only. Length 4 took 30 minutes on the word-level engine and 154 s on the SMT
-engine, which it now uses. Lengths 5 to 16 gave no verdict within the time
-tried, either as bounded checks per length (lengths 8 and 16 on the SMT engine
-for 45 minutes) or as one k-induction task with the length free. A
-k-induction with helper invariants on the histogram, the suffix sums, the
-placement stages and the banks, with the order of the reference ranks taken as
-an assumption, gave no verdict after 25 minutes with Bitwuzla and 15 minutes
-with Yices. The order of the reference ranks alone, a check without state over
-16 free levels, took 9 minutes with Bitwuzla. Lengths 5 to 16 therefore remain
-a known gap that the ranking checker covers only in simulation.
+``make formal`` is part of CI.
+
+The ranking proof by parts (``rank_lemmas.sv``) takes one job of free length n
+from 1 to 16, free MAG_BITS from 3 to 5 and a free context, offered in the
+first cycle after reset with the output always ready and no flush. Every job
+starts from the same control state, so this job stands for any later one. Each
+assertion names one free bin b or one free position p below n, held for the
+whole run, and reads the unit's bins and pipeline registers by hierarchical
+name. Every bounded task reaches the last step that it checks at n = 16, so
+its depth covers the whole job at every length. The lemmas are listed in the
+following table, with the assertions of ``hdo_rank_chk`` that state the same
+properties for every bin and position in every simulation.
+
+==============  ==========================================  =====================
+Task            Lemma                                       Checker assertions
+==============  ==========================================  =====================
+rank_histogram  When counting ends, bin b holds the number  ``a_histogram``
+                of positions below n whose coarse level is
+                b.
+rank_suffix     The three prefix steps leave in bin b the   ``a_prefix_step``,
+                sum of the previous bins b + 1 to b + 4,    ``a_suffix``
+                then of bins b, b + 4, b + 8 and b + 12,
+                then of bins b and b + 16, where a bin
+                past 31 counts as zero.
+rank_place      At the issue of each placement group, bin   ``a_place_bins``,
+                b holds its value after the prefix steps    ``a_place_rank``
+                plus the positions of level b in the
+                earlier groups. The rank registered for p
+                is the bin of its level at the issue of
+                its group plus the earlier positions of
+                that level in the group.
+rank_bank       When the token leaves, 2 * ceil(n / 4) + 7  ``a_bank``,
+                cycles after the accept, rank_of[p] holds   ``a_rank_cycles``
+                the rank registered for p.
+rank_perm       If the ranks of the positions below n are   ``a_rank_of_inverse``
+                distinct, perm[rank_of[p]] = p.
+rank_order      For any levels from 0 to 31, the reference  ``a_reference_ordered``
+                rank of p (positions below n at a higher
+                level plus earlier positions at the same
+                level) is below n, and for p < q < n it is
+                lower than that of q exactly when the
+                level of p is at least the level of q.
+                This task has no state and no RTL
+                (``rank_order.sv``).
+==============  ==========================================  =====================
+
+The lemmas are joined by hand. The three window sums of rank_suffix add up to
+the sum of the histogram over the levels above b, so with rank_histogram each
+level starts at the number of positions with a higher level. rank_place then
+gives the rank registered for p as that start plus the earlier positions of
+its level, and rank_bank carries it to rank_of[p]. rank_of[p] is therefore the
+reference rank of rank_order, which is below n, distinct for distinct
+positions and in the required order. A one-to-one map of the n positions into
+0 to n - 1 is a permutation, and rank_perm makes perm its inverse. The
+assumption of rank_perm follows from the other tasks, none of which assumes
+it. The solver does not check these sums. ``a_suffix`` and
+``a_reference_ranks`` check their results in every simulation instead.
+
+Whole-job checks of lengths 5 to 16 gave no verdict, either as bounded checks
+per length (lengths 8 and 16 on the SMT engine for 45 minutes) or as
+k-induction with the length free, also with helper invariants on the
+histogram, the suffix sums, the placement stages and the banks (25 minutes
+with Bitwuzla and 15 with Yices). The parts were split further for the same
+reason. rank_suffix stated against the histogram in one step passed lengths 1
+to 4 in 5 minutes and gave no verdict for lengths 5 to 8 within 15 minutes, so
+it is stated step by step. rank_place stated on rank_of with no intermediate
+steps gave no verdict for lengths 5 to 8 within 4 minutes, and a form that
+followed the bin of the level of p took 6 minutes, so the bins are followed
+for a free bin and the bank write is a task of its own.
 
 6.3 Mutants
 -----------
@@ -1142,8 +1215,9 @@ is in ``dv/mutants/waivers.txt``. No row survives.
 
 The CI command was timed on a clean clone with JOBS=2 on an 8-core machine
 that other runs shared. It took 34.8 minutes, with 55.6 minutes of processor
-time. The task times of the proofs are those of section 6.2. The length-4
-ranking task, added after that run, took 154 s alone.
+time. The task times of the proofs are those of section 6.2. The ranking
+tasks from rank_n04 on were added after that run, and the ranking file now
+takes about 8 minutes with JOBS=2 (section 6.2).
 
 7 Netlist checks
 ================
