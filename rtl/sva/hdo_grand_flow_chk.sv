@@ -39,9 +39,11 @@ module hdo_grand_flow_chk
   // result leaves by A + 12. A record waits at most for the five beats of the
   // FIFO head. An abort waits for two queued results of five beats, each
   // followed by the commit of one aborted result, and is done 11 cycles after
-  // the CONTROL write.
+  // the CONTROL write. A record first offered at cycle V with the sink
+  // ready from V on ends by V + 14, whether it is aborted or not.
   localparam int RESULT_BOUND = 12;
   localparam int ACCEPT_BOUND = 5;
+  localparam int OFFER_BOUND = 14;
   localparam int ABORT_BOUND = 11;
 
   localparam int SEQ_W = 8;
@@ -122,16 +124,54 @@ module hdo_grand_flow_chk
   logic   [SLOTS-1:0]             slot_of;
   logic   [SLOTS-1:0]             delivered_of;
   logic   [SLOTS-1:0]             aborted_of;
+  logic   [SLOTS-1:0]             flushed_of;
+  logic   [SLOTS-1:0]             offered_of;
   logic   [SLOTS-1:0][NPOS_W-1:0] n_of;
   cause_e                         cause_of     [SLOTS];
   longint                         accept_cycle [SLOTS];
   longint                         accept_stalls[SLOTS];
+  longint                         offer_cycle  [SLOTS];
+  longint                         offer_stalls [SLOTS];
+  logic                           offer_held;
+  logic                           first_offer;
+  logic   [SEQ_W-1:0]             flush_from;
+  logic   [SEQ_W-1:0]             flush_count;
+
+  // A record that was offered and not taken is still offered in the next
+  // cycle, unless a flush drops it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_held <= 1'b0;
+    end else begin
+      offer_held <= search_ctrl_valid && !ctrl_search_ready && !ctrl_all_flush;
+    end
+  end
+
+  // Jobs still in flight after the flush cycle, whose own commit counts as a
+  // normal result, expect an aborted result
+  assign first_offer = search_ctrl_valid && !offer_held;
+  assign flush_from  = commit_number + SEQ_W'(result_all_commit);
+  assign flush_count = admit_number - flush_from;
 
   always_ff @(posedge clk) begin
     if (ingest_ctrl_admit) begin
       tag_of[admit_number[SLOT_W-1:0]]       <= admit_tag;
       slot_of[admit_number[SLOT_W-1:0]]      <= admit_slot;
       delivered_of[admit_number[SLOT_W-1:0]] <= 1'b0;
+      flushed_of[admit_number[SLOT_W-1:0]]   <= 1'b0;
+      offered_of[admit_number[SLOT_W-1:0]]   <= 1'b0;
+    end
+    if (first_offer) begin
+      offered_of[deliver_number[SLOT_W-1:0]]   <= 1'b1;
+      offer_cycle[deliver_number[SLOT_W-1:0]]  <= cycle;
+      offer_stalls[deliver_number[SLOT_W-1:0]] <= stall_cycles;
+    end
+    if (ctrl_all_flush) begin
+      for (int k = 0; k < GRAND_CONTEXTS; k++) begin
+        if (SEQ_W'(k) < flush_count) begin
+          flushed_of[SLOT_W'(flush_from+SEQ_W'(k))] <= 1'b1;
+        end
+      end
     end
     if (record_accept) begin
       delivered_of[deliver_number[SLOT_W-1:0]]  <= 1'b1;
@@ -181,6 +221,15 @@ module hdo_grand_flow_chk
   a_delivery_started :
   assert property (@(posedge clk) disable iff (!rst_n)
       record_accept |-> running != '0 && !seq_all_abort_pending);
+
+  a_offer_started :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_ctrl_valid |->
+      running != '0 && (!seq_all_abort_pending || ctrl_all_flush) &&
+      record_tag == tag_of[next_delivery] && record_slot == slot_of[next_delivery] &&
+      record_cause != CAUSE_ABORTED && int'(record_cause) <= int'(CAUSE_CODE_MEM) &&
+      (record_cause != CAUSE_NONE ||
+       (record_n >= NPOS_W'(GRAND_NMIN) && record_n <= NPOS_W'(GRAND_NMAX))));
 
   a_delivery_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -232,6 +281,11 @@ module hdo_grand_flow_chk
       m_axis_tvalid && beat_number == '0 && aborted_of[head] |->
       status.cause == CAUSE_ABORTED && status.outcome == GRAND_ERROR);
 
+  a_flushed_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && beat_number == '0 |->
+      aborted_of[head] == flushed_of[head] && (flushed_of[head] || delivered_of[head]));
+
   a_result_length :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid |-> m_axis_tlast == (beat_number == head_last_beat));
@@ -243,6 +297,16 @@ module hdo_grand_flow_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       result_done && !aborted_of[head] && accept_stalls[head] == stall_cycles |->
       cycle - accept_cycle[head] <= longint'(RESULT_BOUND));
+
+  a_accepted_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_done && delivered_of[head] && accept_stalls[head] == stall_cycles |->
+      cycle - accept_cycle[head] <= longint'(RESULT_BOUND));
+
+  a_offer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_done && offered_of[head] && offer_stalls[head] == stall_cycles |->
+      cycle - offer_cycle[head] <= longint'(OFFER_BOUND));
 
   logic [3:0] accept_wait;
 
@@ -271,6 +335,10 @@ module hdo_grand_flow_chk
   // ---------------------------------------------------------------------------
   // Admission rule
   // ---------------------------------------------------------------------------
+  a_no_admit_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_all_abort_pending |-> !ctrl_ingest_admit_ok && !ctrl_search_ready);
+
   a_admit_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
       settled && !seq_all_abort_pending |->
