@@ -350,6 +350,10 @@ formal:
 # -----------------------------------------------------------------------------
 SYN_DIR := $(BUILD)/synth/$(TOP)
 
+# A block with constraints of its own (syn/<top>.sdc) uses them, and a unit
+# run takes those of hdo_top
+SYN_TOP_SDC := $(or $(wildcard syn/$(TOP).sdc),$(SYN_SDC))
+
 synth:
 	@if [ -z "$${FLOW_HOME:-}" ]; then \
 	  echo "synth: FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; \
@@ -359,7 +363,7 @@ synth:
 	@rc=0; \
 	HDO_SYN_TOP=$(TOP) \
 	HDO_SYN_FILE_LIST=$(RTL_LIST) \
-	HDO_SYN_SDC=$(SYN_SDC) \
+	HDO_SYN_SDC=$(SYN_TOP_SDC) \
 	HDO_SYN_OUT=$(SYN_DIR) \
 	HDO_SYN_CELL_LIBS="$(SYN_CELL_LIBS)" \
 	HDO_SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
@@ -374,17 +378,27 @@ synth:
 # -----------------------------------------------------------------------------
 # Layout
 # -----------------------------------------------------------------------------
-# The stock flow lays out the netlist of make synth from pnr/config.mk and the
-# synthesis constraints, and the report gives the verdict of each check.
-LAYOUT_CONFIG  := pnr/config.mk
-LAYOUT_DIR     := $(BUILD)/pnr
-LAYOUT_NETLIST := $(BUILD)/synth/hdo_top/hdo_top.v
-LAYOUT_FLOW    := $(LAYOUT_DIR)/reports/asap7/hdo_top/base
+# The stock flow lays out the netlist of make synth from the block's own
+# config and synthesis constraints, and the report gives the verdict of each
+# check.
+LAYOUT_CONFIG_hdo_top       := pnr/config.mk
+LAYOUT_CONFIG_hdo_grand_top := pnr/grand/config.mk
+
+LAYOUT_CONFIG  := $(LAYOUT_CONFIG_$(TOP))
+LAYOUT_DIR     := $(BUILD)/pnr/$(TOP)
+LAYOUT_NETLIST := $(BUILD)/synth/$(TOP)/$(TOP).v
+LAYOUT_FLOW    := $(LAYOUT_DIR)/reports/asap7/$(TOP)/base
 NUM_CORES      ?= 4
+
+# Blocks that make pnr takes, in order
+PNR_TOPS       ?= hdo_top hdo_grand_top
 
 layout:
 	@if [ -z "$${FLOW_HOME:-}" ]; then \
 	  echo "layout: FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; \
+	fi
+	@if [ -z "$(LAYOUT_CONFIG)" ]; then \
+	  echo "layout: no layout config for TOP=$(TOP)"; exit 1; \
 	fi
 	@if [ ! -f $(LAYOUT_NETLIST) ]; then \
 	  echo "layout: $(LAYOUT_NETLIST) not found, run make synth first"; exit 1; \
@@ -400,15 +414,19 @@ layout:
 	@$(MAKE) --no-print-directory layout-report
 
 layout-report:
-	@python3 pnr/report.py --reports $(LAYOUT_FLOW) \
+	@python3 pnr/report.py --design $(TOP) --reports $(LAYOUT_FLOW) \
 	  --flow-exit $$(cat $(LAYOUT_DIR)/flow.rc 2> /dev/null || echo missing) \
 	  | tee $(LAYOUT_DIR)/summary.txt
 
-# Every step runs, so one failure still leaves the figures of the others
+# Every step of every block runs, so one failure still leaves the figures of
+# the others
 pnr:
 	@failed=""; \
-	for target in synth layout equiv gate-test; do \
-	  $(MAKE) --no-print-directory TOP=hdo_top $$target || failed="$$failed $$target"; \
+	for top in $(PNR_TOPS); do \
+	  for target in synth layout equiv gate-test; do \
+	    echo "pnr: $$top $$target"; \
+	    $(MAKE) --no-print-directory TOP=$$top $$target || failed="$$failed $$top/$$target"; \
+	  done; \
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr: FAIL:$$failed"; exit 1; fi; \
 	echo "pnr: PASS"
@@ -418,16 +436,21 @@ pnr:
 # -----------------------------------------------------------------------------
 # The proof takes the routed netlist of make layout, guided by the stages of
 # the synthesis it was laid out from. The tests take the synthesized netlist.
-NETLIST_DIR      := $(BUILD)/synth/hdo_top
-EQUIV_DIR        := $(BUILD)/equiv
-EQUIV_NETLIST    ?= $(BUILD)/pnr/results/asap7/hdo_top/base/6_final.v
+NETLIST_DIR      := $(BUILD)/synth/$(TOP)
+EQUIV_DIR        := $(BUILD)/equiv/$(TOP)
+EQUIV_NETLIST    ?= $(LAYOUT_DIR)/results/asap7/$(TOP)/base/6_final.v
 EQUIV_STAGES     ?= $(NETLIST_DIR)/stages
 EQUIV_TIMEOUT    ?= 3600
-GATE_DIR         := $(BUILD)/gate
-GATE_NETLIST     ?= $(NETLIST_DIR)/hdo_top.v
-GATE_LIST        := dv/gate/gate.f
-GATE_CASE        ?= golay_bgwg
+GATE_DIR         := $(BUILD)/gate/$(TOP)
+GATE_NETLIST     ?= $(NETLIST_DIR)/$(TOP).v
 GATE_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v))
+
+# File list, reset testbench, case testbench and case of each block
+GATE_RUN_hdo_top       := dv/gate/gate.f tb_gate_reset tb_gate golay_bgwg
+GATE_RUN_hdo_grand_top := dv/gate/grand_gate.f tb_grand_gate_reset tb_grand_gate \
+                          grand/directed_codes
+GATE_LIST        := $(word 1,$(GATE_RUN_$(TOP)))
+GATE_CASE        ?= $(word 4,$(GATE_RUN_$(TOP)))
 
 # Layout adds cells with no logic, which the proof leaves out
 PHYSICAL_CELLS := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R \
@@ -443,13 +466,16 @@ equiv:
 	@for input in $(EQUIV_NETLIST) $(EQUIV_STAGES); do \
 	  if [ ! -e $$input ]; then echo "equiv: FAIL: $$input not found, run make synth and make layout first"; exit 1; fi; \
 	done
-	@$(call eq_run,$(EQUIV_DIR),hdo_top,$(RTL_LIST),$(SYN_DEFINES),$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS), \
+	@$(call eq_run,$(EQUIV_DIR),$(TOP),$(RTL_LIST),$(SYN_DEFINES),$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS), \
 	  $(EQUIV_NETLIST),$(EQUIV_STAGES),$(PHYSICAL_CELLS),$(EQUIV_TIMEOUT))
 
 # The reset test and one case, each ending in its own verdict line
 gate-test:
 	@rm -rf $(GATE_DIR)
 	@mkdir -p $(GATE_DIR)
+	@if [ -z "$(GATE_LIST)" ]; then \
+	  echo "gate-test: FAIL: no netlist tests for TOP=$(TOP)"; exit 1; \
+	fi
 	@if [ ! -f $(GATE_NETLIST) ]; then \
 	  echo "gate-test: FAIL: $(GATE_NETLIST) not found, run make synth first"; exit 1; \
 	fi
@@ -457,7 +483,8 @@ gate-test:
 	  echo "gate-test: FAIL: no ASAP7 cell models under FLOW_HOME"; exit 1; \
 	fi
 	@failed=0; \
-	for run in reset:tb_gate_reset:: case:tb_gate:+case=$(CASE_DIR)/$(GATE_CASE):$(GATE_CASE); do \
+	for run in reset:$(word 2,$(GATE_RUN_$(TOP))):: \
+	           case:$(word 3,$(GATE_RUN_$(TOP))):+case=$(CASE_DIR)/$(GATE_CASE):$(GATE_CASE); do \
 	  IFS=: read -r name top args case <<< "$$run"; \
 	  log=$(GATE_DIR)/$$name.log; \
 	  rc=0; \

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# report.py : results table of a layout run
+# report.py : results table of one block's layout run
 # =============================================================================
 
 import argparse
@@ -67,6 +67,7 @@ def read_signoff(path):
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--design", required=True)
     parser.add_argument("--reports", required=True)
     parser.add_argument("--flow-exit", required=True)
     args = parser.parse_args()
@@ -74,11 +75,12 @@ def main():
     try:
         values, paths = read_signoff(os.path.join(args.reports, "6_signoff.txt"))
     except (OSError, ParseError) as error:
-        print(f"layout: FAIL: {error}")
+        print(f"layout {args.design}: FAIL: {error}")
         return 1
 
     # Item, figure, pass
     rows = [
+        ("Block", args.design, None),
         ("Flow", f"exit {args.flow_exit}", args.flow_exit == "0"),
         ("Cells", f"{values['cells']:.0f} and {values['macros']:.0f} macros", None),
         ("Area", f"{values['area_um2']:.1f} um2 with macros, core {values['core_um2']:.1f} um2", None),
@@ -110,9 +112,9 @@ def main():
             print(f"worst {check} path at {corner}: {start} to {end}, {slack:.1f} ps")
 
     if all(passed is not False for _, _, passed in rows):
-        print("layout: PASS")
+        print(f"layout {args.design}: PASS")
         return 0
-    print("layout: FAIL")
+    print(f"layout {args.design}: FAIL")
     return 1
 
 
