@@ -93,6 +93,12 @@ def write_job(args, work):
     ]
     if args.control_rule == "off":
         lines.append("control_rule: off")
+    if args.reset:
+        pairs = ", ".join(item.replace("=", ": ", 1) for item in args.reset)
+        lines.append(f"reset: {{{pairs}}}")
+        lines.append(f"reset_cycles: {args.reset_cycles}")
+    if args.max_size:
+        lines.append(f"max_size: {args.max_size}")
     if args.ignore_cell:
         lines.append(f"ignored_cells: {quoted(args.ignore_cell)}")
     path = os.path.join(work, "job.yaml")
@@ -121,6 +127,9 @@ def main():
     parser.add_argument("--clock", action="append", default=[])
     parser.add_argument("--ignore-cell", action="append", default=[])
     parser.add_argument("--control-rule", choices=["on", "off"], default="on")
+    parser.add_argument("--reset", action="append", default=[], help="NAME=VALUE")
+    parser.add_argument("--reset-cycles", type=int, default=4)
+    parser.add_argument("--max-size", type=int)
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--threads", type=int, default=2)
     args = parser.parse_args()

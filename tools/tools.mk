@@ -67,4 +67,9 @@ layout_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 eq_run = python3 tools/equiv_run.py --dir $(1) --top $(2) --file-list $(3) \
   $(addprefix --define ,$(4)) $(addprefix --lib ,$(5)) --netlist $(6) --hints $(7) \
   --clock clk --control-rule off $(addprefix --ignore-cell ,$(8)) --timeout $(9) \
-  --threads $(SYN_THREADS)
+  --threads $(SYN_THREADS) $(EQ_OPTIONS_$(2))
+
+# The flat reference of the ORBGRAND block is over the checker's default size
+# of 2^27, and without the reset the checker finds no relation between its
+# registers and gives no answer, so its proof starts after 4 cycles of reset.
+EQ_OPTIONS_hdo_grand_top := --max-size 1073741824 --reset rst_n=0 --reset-cycles 4
