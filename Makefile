@@ -189,6 +189,10 @@ endif
 
 test-run: $(TEST_RESULTS)
 
+# The ORBGRAND cases take their own rule by name, so a case never falls to the
+# decoder's pattern rule when that rule's testbench is already built
+GRAND_RESULTS := $(foreach case,$(filter grand/%,$(CASES)),$(RESULTS)/top/$(case).rc)
+
 # Compile one testbench without running it: TB=<unit> or TB=top
 sim-build:
 	@$(if $(filter top,$(TB)),$(call sim_compile,$(TB_LIST),$(TB_TOP)),$(if $(filter grand,$(TB)),$(call sim_compile,$(GRAND_TB_LIST),$(GRAND_TB_TOP)),$(call sim_compile,$(UNIT_DIR)/$(TB)/tb.f,tb_$(TB))))
@@ -225,7 +229,7 @@ $(RESULTS)/top/%.rc:
 	  $(call run_logged,$@,$(call sim_run,$(TB_LIST),$(TB_TOP),hdo_top,$(call case_args,$*))); \
 	fi
 
-$(RESULTS)/top/grand/%.rc:
+$(GRAND_RESULTS): $(RESULTS)/top/grand/%.rc:
 	@mkdir -p $(@D)
 	@echo "test top/grand/$*"
 	@if [ ! -f $(GRAND_TB_LIST) ]; then \
@@ -279,7 +283,7 @@ $(RESULTS)/top/%.rc: $(BIN_DIR)/$(TB_TOP).rc
 	@echo "test top/$*"
 	@$(call run_binary,$@,$(TB_TOP),$(call case_args,$*))
 
-$(RESULTS)/top/grand/%.rc: $(BIN_DIR)/$(GRAND_TB_TOP).rc
+$(GRAND_RESULTS): $(RESULTS)/top/grand/%.rc: $(BIN_DIR)/$(GRAND_TB_TOP).rc
 	@mkdir -p $(@D)
 	@echo "test top/grand/$*"
 	@$(call run_binary,$@,$(GRAND_TB_TOP),$(call case_args,grand/$*))
@@ -290,30 +294,67 @@ endif
 # Coverage
 # -----------------------------------------------------------------------------
 # Every unit and top-level test runs in Verilator with line, branch and user
-# coverage. Figures count the files of RTL_LIST only, so the testbench and the
-# checkers add none, while the checkers' cover points are reported.
-COV_DIR        := $(BUILD)/coverage
-COV_FLAGS      := --coverage-line --coverage-user
-COV_EXCLUSIONS := dv/cover/exclusions.tsv
-COV_TARGET     ?= 90
-COV_UNITS      := $(filter-out grand_%,$(UNITS))
-COV_CASES      := $(filter-out grand/%,$(CASES))
+# coverage. Each block is counted from its own tests and on its own files, so
+# the testbench and the checkers add none, while the checkers' cover points are
+# reported. The leaf modules that the ORBGRAND block shares with the decoder
+# are counted with the decoder only. The search unit testbench is left out,
+# because its build with coverage takes far longer than the whole CI budget.
+COV_DIR              := $(BUILD)/coverage
+COV_FLAGS            := --coverage-line --coverage-user
+COV_EXCLUSIONS       := dv/cover/exclusions.tsv
+GRAND_COV_EXCLUSIONS := dv/cover/grand_exclusions.tsv
+COV_TARGET           ?= 90
+COV_UNITS            := $(filter-out grand_%,$(UNITS))
+COV_CASES            := $(filter-out grand/%,$(CASES))
+GRAND_COV_UNITS      := $(filter-out grand_search,$(filter grand_%,$(UNITS)))
+GRAND_COV_CASES      := $(filter grand/%,$(CASES))
 
+# The search enumerator lands in a few very large evaluation functions, on
+# which the C++ compiler had not finished after 25 minutes. Split into smaller
+# functions, the testbench builds in a few minutes and runs about as fast.
+GRAND_COV_FLAGS      := $(COV_FLAGS) --output-split-cfuncs 2000
+
+#   $(call cov_databases,RESULTS,UNITS,CASES)
+cov_databases = $(foreach unit,$(2),$(1)/unit/$(unit).dat) \
+                $(foreach case,$(3),$(1)/top/$(case).dat)
+
+# Merge, annotate and count the databases of one block that were written
+#   $(call cov_block,NAME,OUT_DIR,DATABASES,COUNT_ARGS)
+cov_block = echo "coverage of $(1)"; \
+  databases=$$(for database in $(3); do \
+    if [ -f $$database ]; then echo $$database; fi; \
+  done | sort); \
+  if [ -z "$$databases" ]; then \
+    echo "coverage: no coverage database written for $(1)"; rc=1; \
+  else \
+    mkdir -p $(2); \
+    verilator_coverage --write $(2)/merged.dat $$databases; \
+    verilator_coverage --annotate $(2)/annotated --annotate-min 1 \
+      $(2)/merged.dat > $(2)/annotate.log; \
+    python3 dv/run/coverage.py --dat $(2)/merged.dat $(4) --target $(COV_TARGET) \
+      --uncovered $(2)/uncovered.txt | tee $(2)/summary.txt || rc=1; \
+  fi
+
+# The ORBGRAND block runs in a folder of its own, because where the decoder's
+# testbench binary exists make runs the ORBGRAND cases on it.
 coverage:
 	@rm -rf $(COV_DIR)
 	@$(MAKE) --no-print-directory -j$(JOBS) TEST_SIM=verilator RESULTS=$(COV_DIR) \
 	  VERILATOR_COVERAGE="$(COV_FLAGS)" UNITS="$(COV_UNITS)" CASES="$(COV_CASES)" test-run
+	@$(MAKE) --no-print-directory -j$(JOBS) TEST_SIM=verilator RESULTS=$(COV_DIR)/grand \
+	  VERILATOR_COVERAGE="$(GRAND_COV_FLAGS)" UNITS="$(GRAND_COV_UNITS)" \
+	  CASES="$(GRAND_COV_CASES)" test-run
 	@rc=0; \
 	python3 dv/run/results.py --known $(KNOWN_LIST) --units "$(COV_UNITS)" --cases "$(COV_CASES)" \
 	  --case-dir $(CASE_DIR) --dir $(COV_DIR) || rc=1; \
-	databases=$$(find $(COV_DIR)/unit $(COV_DIR)/top -name '*.dat' 2> /dev/null | sort); \
-	if [ -z "$$databases" ]; then echo "coverage: no coverage database written"; exit 1; fi; \
-	verilator_coverage --write $(COV_DIR)/merged.dat $$databases; \
-	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 \
-	  $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log; \
-	python3 dv/run/coverage.py --dat $(COV_DIR)/merged.dat \
-	  --list $(RTL_LIST) --exclusions $(COV_EXCLUSIONS) --target $(COV_TARGET) \
-	  --uncovered $(COV_DIR)/uncovered.txt | tee $(COV_DIR)/summary.txt || rc=1; \
+	python3 dv/run/results.py --known $(KNOWN_LIST) --units "$(GRAND_COV_UNITS)" \
+	  --cases "$(GRAND_COV_CASES)" --case-dir $(CASE_DIR) --dir $(COV_DIR)/grand || rc=1; \
+	$(call cov_block,hdo_top,$(COV_DIR), \
+	  $(call cov_databases,$(COV_DIR),$(COV_UNITS),$(COV_CASES)), \
+	  --list $(DECODER_LIST) --exclusions $(COV_EXCLUSIONS)); \
+	$(call cov_block,hdo_grand_top,$(COV_DIR)/grand, \
+	  $(call cov_databases,$(COV_DIR)/grand,$(GRAND_COV_UNITS),$(GRAND_COV_CASES)), \
+	  --list $(GRAND_LIST) --skip-list $(DECODER_LIST) --exclusions $(GRAND_COV_EXCLUSIONS)); \
 	exit $$rc
 
 # -----------------------------------------------------------------------------

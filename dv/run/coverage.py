@@ -142,12 +142,15 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dat", required=True)
     parser.add_argument("--list", required=True)
+    parser.add_argument("--skip-list", action="append", default=[],
+                        help="file list whose files are left out, counted with another block")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--uncovered", required=True, help="file for the uncovered points")
     args = parser.parse_args()
 
-    files = design_files(args.list)
+    skipped = {path for skip in args.skip_list for path in design_files(skip)}
+    files = [path for path in design_files(args.list) if path not in skipped]
     points = read_database(args.dat)
     problems = []
     places = excluded_places(read_exclusions(args.exclusions), files, problems)

@@ -212,9 +212,10 @@ package tb_grand_pkg;
             entry.field[6],
             entry.field[7]
         );
-        if (entry.count <= 0) continue;
-        // A ninth field would be dropped by the scan, so look for one
-        if (too_many_fields(entry.text)) entry.count = FieldsMax + 1;
+        // The $sscanf of some simulators returns -1 for a line with fewer
+        // fields than the format, so the fields are counted here
+        entry.count = field_count(entry.text);
+        if (entry.count == 0) continue;
         entries.push_back(entry);
       end
       $fclose(fd);
@@ -231,7 +232,7 @@ package tb_grand_pkg;
       return first > last ? "" : text.substr(first, last);
     endfunction
 
-    local function bit too_many_fields(input string text);
+    local function int field_count(input string text);
       int count;
       bit inside_field;
       inside_field = 0;
@@ -243,7 +244,7 @@ package tb_grand_pkg;
           count++;
         end
       end
-      return count > FieldsMax;
+      return count;
     endfunction
 
     // Hexadecimal field below the given limit (0 for the full 64 bits)

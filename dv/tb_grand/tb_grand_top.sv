@@ -590,6 +590,9 @@ module tb_grand_top;
       if (test_case.error != "") fail(test_case.error);
       if (src_gap > 99 || sink_stall > 99) fail("src_gap and sink_stall must be below 100");
       if (watchdog == 0) fail("watchdog must be at least one cycle");
+      // A case that reads no command or no result would pass without a check
+      if (test_case.commands.size() == 0 || test_case.results.size() == 0)
+        fail("the case has no command or no expected result");
       foreach (test_case.results[i]) scoreboard.expected.push_back(test_case.results[i]);
     end
 

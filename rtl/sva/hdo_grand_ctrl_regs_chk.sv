@@ -266,6 +266,11 @@ module hdo_grand_ctrl_regs_chk
   cover property (@(posedge clk) disable iff (!rst_n)
       log_clear && (corrected_top.valid || uncorrectable_top.valid));
 
+  c_log_clear_over_uncorrectable :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      log_clear && log_valid && log_uncorrectable && corrected_top.valid &&
+      !uncorrectable_top.valid);
+
   c_column_write :
   cover property (@(posedge clk) disable iff (!rst_n) regs_mem_start && regs_mem_write);
 

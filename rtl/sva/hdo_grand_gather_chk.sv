@@ -249,6 +249,37 @@ module hdo_grand_gather_chk
   c_flush_in_rows :
   cover property (@(posedge clk) disable iff (!rst_n) ctrl_all_flush && rows_pending);
 
+  logic any_corrected;
+
+  always_comb begin
+    any_corrected = 1'b0;
+    for (int lane = 0; lane < COLS_PER_ROW; lane++) begin
+      any_corrected |= gather_ctrl_ecc[lane].valid && !gather_ctrl_ecc[lane].uncorrectable;
+    end
+  end
+
+  c_ecc_single :
+  cover property (@(posedge clk) disable iff (!rst_n) any_corrected);
+
+  c_ecc_double :
+  cover property (@(posedge clk) disable iff (!rst_n) any_uncorrectable);
+
+  // An abort that cuts a gather after some of its events
+  logic job_events;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_events <= 1'b0;
+    end else if (token_taken) begin
+      job_events <= 1'b0;
+    end else if (any_corrected || any_uncorrectable) begin
+      job_events <= 1'b1;
+    end
+  end
+
+  c_flush_after_events :
+  cover property (@(posedge clk) disable iff (!rst_n) ctrl_all_flush && rows_pending && job_events);
+
 endmodule
 
 bind hdo_grand_gather hdo_grand_gather_chk #(

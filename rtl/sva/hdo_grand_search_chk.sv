@@ -6,9 +6,10 @@ module hdo_grand_search_chk
   import hdo_pkg::*;
   import hdo_grand_pkg::*;
 #(
-    parameter  int NMAX = hdo_grand_pkg::GRAND_NMAX,
-    parameter  int RMAX = hdo_grand_pkg::GRAND_RMAX,
-    localparam int BANK = (NMAX < BANK_RANKS) ? NMAX : BANK_RANKS
+    parameter int NMAX = hdo_grand_pkg::GRAND_NMAX,
+    parameter int RMAX = hdo_grand_pkg::GRAND_RMAX,
+    localparam int BANK = (NMAX < BANK_RANKS) ? NMAX : BANK_RANKS,
+    localparam int TAIL_WEIGHT_CAP = $clog2((TAIL_RANKS * (TAIL_RANKS + 1)) / 2 + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,7 +33,26 @@ module hdo_grand_search_chk
     input logic [       LW_W-1:0]             head_weight,
     input logic [         LW_W:0]             best_lw,
     input logic                               valid_s3,
-    input logic [       RMAX-1:0]             syndrome_s3
+    input logic [       RMAX-1:0]             syndrome_s3,
+
+    // Taps for the cover points only
+    input logic                                  valid_s1,
+    input logic                                  valid_s2,
+    input logic                                  valid_s4,
+    input logic                                  valid_s5,
+    input logic                                  valid_s6,
+    input logic [TAILS-1:0]                      hit_s4,
+    input logic [TAILS-1:0][TAIL_WEIGHT_CAP-1:0] order_weight,
+    input logic                                  found_s6,
+    input logic [ LW_W-1:0]                      weight_s6,
+    input logic [ LW_W-1:0]                      guess_lw,
+    input logic                                  best_found,
+
+    // Walk and job taps
+    input logic enum_busy,
+    input logic job_active,
+    input logic job_done,
+    input logic record_load
 );
 
   localparam int LEVELS = HEAD_LEVELS;
@@ -213,6 +233,173 @@ module hdo_grand_search_chk
   ))
   else $error("search: head syndrome differs from its columns");
 
+  // ---------------------------------------------------------------------------
+  // Walk length and head count
+  // ---------------------------------------------------------------------------
+  // Heads of a job are the sets of distinct parts from 9 to min(n, LIM) with a
+  // sum of at most LIM. The walk spends a cycle on each head, on each empty
+  // weight from 9 up to LIM and below the heaviest head, and one to stop. The
+  // job ends at most DRAIN cycles after its walk, not counting cycles in which
+  // its record waits for the one ahead.
+  localparam int COUNT_W = 20;
+  localparam int SUMS = LIM_MAX + 1;
+  localparam int DRAIN = 6;
+
+  function automatic logic [2*COUNT_W-1:0] walk_counts(int n, int lim);
+    longint ways  [SUMS];
+    int     cap;
+    int     top;
+    longint heads;
+    int     gaps;
+    cap = (n < lim) ? n : lim;
+    for (int sum = 0; sum < SUMS; sum++) ways[sum] = longint'(sum == 0);
+    top = 0;
+    for (int part = HEAD_PART_MIN; part <= cap; part++) begin
+      for (int sum = SUMS - 1; sum >= part; sum--) ways[sum] += ways[sum-part];
+      if (part > cap - LEVELS) top += part;
+    end
+    heads = 0;
+    gaps  = 0;
+    for (int sum = 0; sum <= lim; sum++) begin
+      heads += ways[sum];
+      if (ways[sum] == 0 && sum >= HEAD_PART_MIN && sum <= top) gaps++;
+    end
+    return {COUNT_W'(heads), COUNT_W'(gaps)};
+  endfunction
+
+  logic               walk_open;
+  logic [COUNT_W-1:0] walk_heads;
+  logic [COUNT_W-1:0] walk_gaps;
+  logic [COUNT_W-1:0] walk_count;
+  logic [COUNT_W-1:0] walk_cycles;
+  logic [COUNT_W-1:0] job_age;
+  logic [     LW_W:0] job_full_bound;
+  logic [     LW_W:0] walk_last_bound;
+  logic               walk_kept_q;
+  logic               walk_full_q;
+  logic               walk_kept;
+  logic               walk_full;
+  logic               job_waiting;
+
+  assign walk_kept   = walk_kept_q && best_lw <= walk_last_bound;
+  assign walk_full   = walk_full_q && best_lw == job_full_bound;
+  assign job_waiting = job_done && !record_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_open <= 1'b0;
+    end else if (ctrl_all_flush) begin
+      walk_open <= 1'b0;
+    end else if (accept) begin
+      walk_open <= gather_search_token.cause == CAUSE_NONE;
+    end else if (!enum_busy) begin
+      walk_open <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      {walk_heads, walk_gaps} <= walk_counts(
+          int'(gather_search_token.slot_param.n), int'(gather_search_token.job_word.lim)
+      );
+      job_full_bound <= (LW_W + 1)'(gather_search_token.job_word.lim) + (LW_W + 1)'(1);
+      walk_last_bound <= (LW_W + 1)'(gather_search_token.job_word.lim) + (LW_W + 1)'(1);
+      walk_count <= '0;
+      walk_cycles <= '0;
+      job_age <= '0;
+      walk_kept_q <= 1'b1;
+      walk_full_q <= 1'b1;
+    end else begin
+      walk_count      <= walk_count + COUNT_W'(head_valid);
+      walk_cycles     <= walk_cycles + COUNT_W'(1);
+      job_age         <= job_age + COUNT_W'(job_active && !job_waiting);
+      walk_last_bound <= best_lw;
+      walk_kept_q     <= walk_kept;
+      walk_full_q     <= walk_full;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_open && enum_busy && walk_kept |-> walk_cycles <= walk_heads + walk_gaps)
+  else $error("search: walk longer than its heads and empty weights");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_open && !enum_busy && !ctrl_all_flush && walk_full |-> walk_count == walk_heads)
+  else $error("search: head count of a walk without a match differs from the partition count");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_active |-> job_age <= walk_heads + walk_gaps + COUNT_W'(1 + DRAIN))
+  else $error("search: job outlasts its walk bound");
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  logic                       better;
+  logic                       tie_later_head;
+  logic [           LW_W-1:0] best_head_weight;
+  logic                       first_hit_seen;
+  logic [TAIL_WEIGHT_CAP-1:0] first_hit_weight;
+  logic                       tail_tie;
+  logic                       tail_tie_s5;
+  logic                       tail_tie_s6;
+
+  assign better = valid_s6 && found_s6 && (LW_W + 1)'(guess_lw) < best_lw;
+  assign tie_later_head = valid_s6 && found_s6 && best_found && (LW_W + 1)'(guess_lw) == best_lw;
+
+  always_ff @(posedge clk) begin
+    if (better) best_head_weight <= weight_s6;
+  end
+
+  // Two hits of one head with the lowest tail weight
+  always_comb begin
+    first_hit_seen   = 1'b0;
+    first_hit_weight = '0;
+    tail_tie         = 1'b0;
+    for (int position = 0; position < TAILS; position++) begin
+      if (hit_s4[position]) begin
+        if (!first_hit_seen) begin
+          first_hit_seen   = 1'b1;
+          first_hit_weight = order_weight[position];
+        end else if (order_weight[position] == first_hit_weight) begin
+          tail_tie = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tail_tie_s5 <= valid_s4 && tail_tie;
+    tail_tie_s6 <= tail_tie_s5;
+  end
+
+  c_nine_part_head :
+  cover property (@(posedge clk) disable iff (!rst_n) head_valid && head_part[LEVELS-1] != 0);
+
+  c_lim_zero :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      accept && gather_search_token.cause == CAUSE_NONE && gather_search_token.job_word.lim == 0);
+
+  c_abandoned :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      deliver && search_ctrl_record.token.cause == CAUSE_NONE && !guess.found);
+
+  c_tie_head_order :
+  cover property (@(posedge clk) disable iff (!rst_n) tie_later_head);
+
+  c_tie_head_same_weight :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tie_later_head && weight_s6 == best_head_weight);
+
+  c_tie_tail_index :
+  cover property (@(posedge clk) disable iff (!rst_n) better && tail_tie_s6);
+
+  c_match_heads_behind :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      better && (valid_s1 || valid_s2 || valid_s3 || valid_s4 || valid_s5));
+
+  c_abort_in_search :
+  cover property (@(posedge clk) disable iff (!rst_n) ctrl_all_flush && head_valid);
+
 endmodule
 
 bind hdo_grand_search hdo_grand_search_chk #(
@@ -236,5 +423,20 @@ bind hdo_grand_search hdo_grand_search_chk #(
     .head_weight        (head_weight),
     .best_lw            (best_lw),
     .valid_s3           (valid_s3),
-    .syndrome_s3        (syndrome_s3)
+    .syndrome_s3        (syndrome_s3),
+    .valid_s1           (valid_s1),
+    .valid_s2           (valid_s2),
+    .valid_s4           (valid_s4),
+    .valid_s5           (valid_s5),
+    .valid_s6           (valid_s6),
+    .hit_s4             (hit_s4),
+    .order_weight       (ORDER_WEIGHT),
+    .found_s6           (found_s6),
+    .weight_s6          (weight_s6),
+    .guess_lw           (guess_lw),
+    .best_found         (best_found),
+    .enum_busy          (enum_busy),
+    .job_active         (job_active),
+    .job_done           (job_done),
+    .record_load        (record_load)
 );

@@ -5,6 +5,7 @@
 
 import argparse
 import collections
+import copy
 import functools
 import sys
 from pathlib import Path
@@ -899,6 +900,115 @@ def directed_ecc_log():
     return case
 
 
+def directed_ecc_log_clear():
+    case = Case("directed_ecc_log_clear", "ECC_LOG.VALID cleared while gather meets corrected columns over a "
+                "logged uncorrectable one", seed=641)
+    case.plusargs = ["+src_gap=0", "+sink_stall=0"]
+    golay = code_set.golay24()
+    wide = code_set.random256()
+    case.load_slot(0, golay)
+    case.load_slot(1, wide)
+    frames = [iter(sweep(golay, (4,), 30, 641)), iter(sweep(wide, (6,), 30, 642))]
+    case.comment("slot 0: two bits in column 5, slot 1: one bit in one column of every row")
+    case.flip_column(0, 5, 3)
+    case.flip_column(0, 5, 21)
+    for row in range(wide.n // 8):
+        case.flip_column(1, 8 * row + row % 8, 10)
+
+    # A clear before the first corrected event leaves the last one logged, and
+    # a clear after the last leaves the uncorrectable entry without VALID.
+    for delay in range(1, 76, 3):
+        case.comment(f"uncorrectable column logged, VALID cleared {delay} cycles after the last beat of a "
+                     "slot 1 frame")
+        case.send(next(frames[0]), 0, 64)
+        case.sync()
+        case.read(blk.ECC_LOG)
+        cleared_first = copy.deepcopy(case.block)
+        cleared_first.write(blk.ECC_LOG, blk.ECC_LOG_VALID)
+        beats = case.frame_beats(next(frames[1]), 1, 64)
+        for tdata, tlast, tuser in beats:
+            cleared_first.beat(tdata, tlast, tuser)
+        case.queue(beats)
+        case.sent()
+        case.wait(delay)
+        case.write(blk.ECC_LOG, blk.ECC_LOG_VALID)
+        case.sync()
+        case.read_either(blk.ECC_LOG, case.block.read(blk.ECC_LOG)[0], cleared_first.read(blk.ECC_LOG)[0])
+        case.read(blk.ECC_CORRECTED)
+        case.read(blk.ECC_UNCORRECTABLE)
+        case.write(blk.ECC_CORRECTED, 0)
+        case.write(blk.ECC_UNCORRECTABLE, 0)
+    return case
+
+
+def directed_abort_ecc():
+    case = Case("directed_abort_ecc", "ECC events of a job that an abort reaches in its gather", seed=651)
+    case.plusargs = ["+src_gap=0", "+sink_stall=0"]
+    golay = code_set.golay24()
+    wide = code_set.random256()
+    case.load_slot(0, golay)
+    case.load_slot(1, wide)
+    case.write(blk.IRQ_ENABLE, blk.IRQ_ECC_CORRECTED | blk.IRQ_ECC_UNCORRECTABLE)
+    frames = [iter(sweep(golay, (5,), 80, 651)), iter(sweep(wide, (6,), 80, 652))]
+    watched = (blk.ECC_LOG, blk.ECC_CORRECTED, blk.ECC_UNCORRECTABLE)
+    irq_ecc = blk.IRQ_ECC_CORRECTED | blk.IRQ_ECC_UNCORRECTABLE
+
+    # The aborted gather logs a prefix of its rows, so with one faulty column
+    # each register shows either its old value or the event.
+    for bits, kind in (((9,), "corrected"), ((9, 30), "uncorrectable")):
+        for index, delay in enumerate(range(1, 77, 5)):
+            position = (2, 131, 250)[index % 3]
+            case.comment(f"{kind} column {position} of slot 1, abort {delay} cycles after the last beat")
+            for bit in bits:
+                case.flip_column(1, position, bit)
+            before = {addr: case.block.read(addr)[0] for addr in watched}
+            irq_before = case.block.irq_status
+            first = len(case.block.results)
+            case.send(next(frames[1]), 1, 64)
+            case.sent()
+            case.wait(delay)
+            case.abort(len(case.block.results))
+            case.may_abort(first)
+            case.sync()
+            for addr in watched:
+                case.read_either(addr, case.block.read(addr)[0], before[addr])
+            case.read_either(blk.IRQ_STATUS, case.block.irq_status, irq_before, irq_ecc)
+
+            case.comment("repair, clear, then a slot 0 job with one corrected column")
+            for bit in bits:
+                case.flip_column(1, position, bit)
+            clear_ecc(case)
+            case.flip_column(0, 11, 4)
+            case.send(next(frames[0]), 0, 64)
+            case.sync()
+            ecc_registers(case)
+            case.flip_column(0, 11, 4)
+            clear_ecc(case)
+    return case
+
+
+def directed_ecc_saturate():
+    case = Case("directed_ecc_saturate", "ECC_CORRECTED saturating at 0xFFFF over 257 jobs", seed=671)
+    case.plusargs = ["+src_gap=0", "+sink_stall=0"]
+    wide = code_set.random256()
+    case.load_slot(0, wide)
+    frames = iter(sweep(wide, (7,), 258, 671))
+    case.comment("one bit of every column, so each job gives 256 corrected events")
+    for position in range(wide.n):
+        case.flip_column(0, position, position % 39)
+    for _ in range(257):
+        case.send(next(frames), 0, 64)
+    case.sync()
+    for addr in (blk.ECC_CORRECTED, blk.ECC_UNCORRECTABLE, blk.ECC_LOG):
+        case.read(addr)
+    case.write(blk.ECC_CORRECTED, 0)
+    case.read(blk.ECC_CORRECTED)
+    case.send(next(frames), 0, 64)
+    case.sync()
+    case.read(blk.ECC_CORRECTED)
+    return case
+
+
 def directed_unused_columns():
     case = Case("directed_unused_columns", "last-row columns at or above n left at power-up contents",
                 seed=521)
@@ -1121,6 +1231,44 @@ def directed_abort_jobs():
         case.abort(len(case.block.results) - 1)
         case.read_either(blk.STATUS, 0x5, 0x0, 0x1F)
         settled()
+    return case
+
+
+def directed_abort_timing():
+    case = Case("directed_abort_timing", "aborts at each cycle around the end of a short job, and with the "
+                "result FIFO full", seed=661)
+    case.plusargs = ["+src_gap=0", "+sink_stall=0"]
+    short = code_set.hamming16()
+    wide = code_set.random256()
+    case.load_slot(0, short)
+    case.load_slot(1, wide)
+    frames = [iter(sweep(short, (4,), 120, 661)), iter(sweep(wide, (6,), 20, 662))]
+
+    case.comment("abort 1 to 80 cycles after the last beat of a hamming16 frame")
+    for delay in range(1, 81):
+        first = len(case.block.results)
+        case.send(next(frames[0]), 0, 40)
+        case.sent()
+        case.wait(delay)
+        case.abort(len(case.block.results))
+        case.may_abort(first)
+        case.sync()
+    case.write(blk.IRQ_STATUS, blk.IRQ_MASK)
+
+    case.comment("two results held in the FIFO and no job in flight: the abort completes at once")
+    case.sink_hold(0)
+    for _ in range(2):
+        case.send(next(frames[1]), 1, 48)
+    case.wait(2000)
+    case.expect_register(blk.STATUS, 0x0, 0x1F)
+    case.abort(len(case.block.results))
+    case.wait(4)
+    case.expect_register(blk.STATUS, 0x0, 0x1F)
+    case.read(blk.IRQ_STATUS)
+    case.sink_release()
+    case.sync()
+    case.send(next(frames[0]), 0, 40)
+    case.sync()
     return case
 
 
@@ -1458,11 +1606,15 @@ CASES = {
     "directed_ecc_double": directed_ecc_double,
     "directed_ecc_rmw": directed_ecc_rmw,
     "directed_ecc_log": directed_ecc_log,
+    "directed_ecc_log_clear": directed_ecc_log_clear,
+    "directed_ecc_saturate": directed_ecc_saturate,
+    "directed_abort_ecc": directed_abort_ecc,
     "directed_unused_columns": directed_unused_columns,
     "directed_single_flips": directed_single_flips,
     "directed_late_head": directed_late_head,
     "directed_abort": directed_abort,
     "directed_abort_jobs": directed_abort_jobs,
+    "directed_abort_timing": directed_abort_timing,
     "directed_reload": directed_reload,
     "directed_registers": directed_registers,
     "directed_interrupt": directed_interrupt,
