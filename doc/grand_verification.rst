@@ -68,7 +68,13 @@ The aborted result of a job is its status word alone, with the TAG and SLOT of
 the expected status, OUTCOME 3, CAUSE 1 and all other fields zero. Numbers
 are hexadecimal, H included. A line that does not parse, a frame cut short by
 the end of ``stim.txt`` or an RSTA that is not followed by one F and one APB
-command fails the case before reset.
+command fails the case before reset, and so does a case with no command or no
+expected result.
+
+The reader counts the fields of each line itself instead of taking the return
+value of ``$sscanf``. One simulator returns −1 for a line with fewer fields
+than the format, which had left every case without commands in that
+simulator.
 
 1.3 Options
 -----------
@@ -271,12 +277,12 @@ The pytest files ``test_grand_reference.py``, ``test_grand_codes.py`` and
 ``test_grand_block.py`` in ``dv/model/tests`` run under ``make test`` with the
 decoder's model tests. They check the following.
 
-* The head counts of section 5.6 (9, 85, 582, 3,126 and 14,250 for L = 16 to
-  80) and the guess counts (169 to 158,745 for L = 16 to 64), the start of the
+* The head counts of section 5.6 of the specification (9, 85, 582, 3,126 and
+  14,250 for L = 16 to 80) and the guess counts (169 to 158,745 for L = 16 to 64), the start of the
   head order, the order within one weight, parts capped by n, and that a
   nine-part head needs n ≥ 17.
 * The reference search against a brute force that sorts every subset of ranks
-  by the key of section 5.4, at n = 16 for 12 random codes, s0 and LIM, a
+  by the key of section 5.4 of the specification, at n = 16 for 12 random codes, s0 and LIM, a
   hand-made (16, 12) example with a tie of equal magnitudes, H of decoded and
   abandoned jobs, and H of single flips at ranks 64, 60 and 40 at n = 256,
   whose one-part head is the last head of its weight.
@@ -304,7 +310,8 @@ dv.model.grand.cases``, which writes every generated folder of
 ``dv/tests/cases/grand`` from fixed seeds and prints one summary line per
 folder and the Golay figure of section 6.3. It accepts case names, writes
 elsewhere with ``--directory`` and skips the Golay figure with ``--no-ml``.
-Writing every folder into a build folder with that command took 28 s. Each
+Writing every folder into a build folder with that command took 30 s, and
+the folders written equal those of ``dv/tests/cases/grand``. Each
 generated folder starts from reset, loads its slots column by column through
 MEM_ADDR, MEM_DATA and MEM_CMD, and enables them. Its files begin with the
 folder's name and summary and say that they are generated. The folders
@@ -313,8 +320,8 @@ smoke_codeword and smoke_hamming16 are written by hand.
 3.2 Case list
 -------------
 
-The folders are listed in the following table. Unless stated, the testbench
-defaults for gaps and stalls apply.
+The 38 folders are listed in the following table. Unless stated, the
+testbench defaults for gaps and stalls apply.
 
 ========================  =======  ==============================================
 Case                      Results  Content
@@ -361,7 +368,8 @@ directed_frame_errors     44       Beats outside a frame, early, first-beat and
                                    between good frames, with the counters
 directed_fifo_full        18       Sink held after 0, 3 and 7 beats under six
                                    n = 256 jobs, so the FIFO holds two results
-                                   and a first beat waits
+                                   and a first beat waits, with 10 % source
+                                   gaps
 directed_lane_junk        40       Random bits [7:6], random lanes past n − 1
                                    and random ``tuser[16:1]`` on later beats
 directed_ecc_single       24       Single flips in data, check and parity bits
@@ -381,6 +389,16 @@ directed_ecc_log          12       An uncorrectable column kept in ECC_LOG over
                                    until VALID is cleared, an uncorrectable
                                    column over a logged corrected one, and three
                                    uncorrectable columns repaired together
+directed_ecc_log_clear    50       ECC_LOG.VALID cleared 1 to 73 cycles after
+                                   the last beat of a random256 frame with a
+                                   corrected column in every row, while an
+                                   uncorrectable golay24 column is logged, and
+                                   ECC_LOG read with R2 (cleared first or
+                                   last), without gaps or stalls
+directed_ecc_saturate     258      ECC_CORRECTED taken to 0xFFFF by 257
+                                   random256 jobs of 256 corrected columns each,
+                                   then cleared and counting 256 after one more
+                                   job, without gaps or stalls
 directed_unused_columns   28       BCH (127, 113) and a (17, 8) code, whose last
                                    row holds columns that are never written,
                                    with flips there
@@ -399,6 +417,17 @@ directed_abort            45       Abort with nothing in flight, with two
 directed_abort_jobs       18       STATUS.JOBS and ABORT_PENDING while aborted
                                    results wait for FIFO room, and aborts 300
                                    and 1,500 cycles into an abandoned search
+directed_abort_ecc        64       Aborts 1 to 76 cycles after the last beat of
+                                   a random256 frame with one corrected or
+                                   uncorrectable column in row 0, 16 or 31,
+                                   ECC_LOG, the ECC counters and IRQ_STATUS
+                                   read with R2 (event logged or not), then a
+                                   repair, a clear and a golay24 job, without
+                                   gaps or stalls
+directed_abort_timing     83       Aborts 1 to 80 cycles after the last beat of
+                                   a hamming16 frame, and an abort with two
+                                   results held in the FIFO and no job in
+                                   flight, without gaps or stalls
 directed_reload           250      Slot 1 reloaded with three codes while slot 0
                                    decodes ebch256, then interleaved frames,
                                    with 25 % gaps and stalls
@@ -530,8 +559,8 @@ Each unit of the block has a checker module in ``rtl/sva``, bound into it
 and listed in ``rtl/hdo_grand_sva.f``, so its concurrent assertions run in
 every top-level case. The unit testbenches compile the checker of their
 unit. The decoder's RAM checker is bound to the shared RAM wrapper as well.
-The checkers also hold cover properties, which no run reports yet
-(section 7).
+The checkers also hold the 35 cover points listed at the end of this section,
+whose hits ``make coverage`` reports (section 6.4).
 
 The ingest checker asserts the properties in the following table.
 
@@ -608,7 +637,17 @@ Heads              Strictly increasing head order within a job, weight below
                    the best LW, parts from 9 to min(n, LIM) summing to the
                    weight, and each head syndrome equal to s0 XOR the bank
                    columns of its parts, formed by the checker
+Walk length        While the bound stays at or below LIM + 1 and never rises,
+                   the walk is busy for at most H + G + 1 cycles
+Head count         A walk whose bound stays at LIM + 1, so that nothing
+                   matches, emits exactly H heads
+Job time           Each job ends within H + G + 7 cycles of its acceptance,
+                   not counting the cycles in which its record waits for the
+                   one ahead
 =================  ============================================================
+
+H and G are those of section 7.2, worked out by the checker for the n and LIM
+of each job.
 
 The control unit carries six checkers, listed in the following table.
 
@@ -643,9 +682,13 @@ hdo_grand_ctrl_regs_chk    APB setup, access and response rules, PREADY within
                            ECC counters at most 0xFFFF, stepping by at most
                            eight and saturating, job counters stepping by at
                            most one, and the ECC_LOG rule of section 9.2 of the
-                           specification (an uncorrectable entry kept until
-                           VALID is cleared, the event of the highest position
-                           taken, clear and hold)
+                           specification. An uncorrectable entry is kept until
+                           VALID is cleared, an uncorrectable event is always
+                           taken, a corrected event only when the log is
+                           empty, holds a corrected entry or is cleared in the
+                           same cycle, and in each case the event of the
+                           highest position. A clear without an event empties
+                           the log, which otherwise holds.
 hdo_grand_ctrl_result_chk  Two results at most, no record taken while an abort
                            is pending, rebuild emptied by a flush, aborted
                            results only with an empty rebuild, head parts
@@ -654,16 +697,50 @@ hdo_grand_ctrl_result_chk  Two results at most, no record taken while an abort
                            last beat, TLAST low while idle, stalled beats held
                            and known
 hdo_grand_flow_chk         Search start and record acceptance for jobs in the
-                           right state, records in admission order with their
-                           tag and slot, STATUS.JOBS equal to the jobs in
-                           flight, FIFO room, each status beat of the oldest
-                           job with the cause of its record or the aborted
-                           cause, result length, and with ``m_axis_tready``
-                           high a result within 12 cycles of its record, a
-                           record wait of at most 5 cycles and an abort done
-                           within 11 cycles, and the admission and record
-                           acceptance rules as specified
+                           right state, an offered record only for the oldest
+                           started job, with its tag and slot, a cause other
+                           than aborted and 16 ≤ n ≤ 256 when it has no cause,
+                           records in admission order, STATUS.JOBS equal to
+                           the jobs in flight, FIFO room, each status beat of
+                           the oldest job, with the aborted cause exactly for
+                           a job still in flight after the flush cycle and the
+                           cause of its record otherwise, result length, no
+                           admission or record taken while an abort is
+                           pending, and the admission and record acceptance
+                           rules as specified. With ``m_axis_tready`` high, the
+                           last beat of a result comes within 12 cycles of the
+                           record's acceptance and 14 of its first offer, a
+                           record waits at most 5 cycles, and an abort is done
+                           within 11 cycles with no job left in flight.
 =========================  ====================================================
+
+The cover points of the checkers are listed in the following table. The events
+of the test plan's points and their hits are given in section 6.4.
+
+=========================  ====================================================
+Checker                    Cover points
+=========================  ====================================================
+hdo_grand_search_chk       c_nine_part_head, c_lim_zero, c_abandoned,
+                           c_tie_head_order, c_tie_head_same_weight,
+                           c_tie_tail_index, c_match_heads_behind,
+                           c_abort_in_search
+hdo_grand_gather_chk       c_config_token, c_memory_error, c_offer_stall,
+                           c_flush_in_rows, c_ecc_single, c_ecc_double,
+                           c_flush_after_events
+hdo_grand_ctrl_regs_chk    c_log_corrected_refused, c_log_both_kinds,
+                           c_log_clear_with_event,
+                           c_log_clear_over_uncorrectable, c_column_write,
+                           c_column_read, c_error_response
+hdo_grand_ctrl_result_chk  c_fifo_full, c_stalled_beat, c_longest_result,
+                           c_flush_in_rebuild
+hdo_grand_ctrl_seq_chk     c_abort_with_two, c_abort_idle, c_gather_at_abort,
+                           c_commit_in_flush
+hdo_grand_flow_chk         c_two_in_flight, c_abort_done_full
+hdo_grand_ctrl_mem_chk     c_wait_for_claim, c_claim_waits
+hdo_grand_ctrl_chk         c_admitted
+=========================  ====================================================
+
+The ingest and ranking checkers hold no cover points.
 
 6 Measured results
 ==================
@@ -699,10 +776,14 @@ folders of section 3.2 carry no latency or interval limit, and all of them
 pass. Their figures follow the stalls that they set up and are not targets.
 
 The first result of directed_late_head, a flip at rank 64, took 3,184
-cycles against 200 + H = 3,029, and the case stops there (section 7.2).
+cycles against 200 + H = 3,029, and the case stops there (section 9.2).
 
-The ``make test`` run of the block's two unit tests and 34 folders took
-31.6 s with JOBS = 3 on a machine shared with other runs.
+All 38 folders were run again on the present RTL and testbench with the
+simulator commands of ``make test`` and SEED = 1, one folder at a time. They
+gave the figures of the table, and every folder except directed_late_head
+passed. A ``make test`` run of the block's two unit tests and its first 34
+folders, before the four folders of section 6.4 were added, took 31.6 s with
+JOBS = 3 on a machine shared with other runs.
 
 6.2 Unit and model tests
 ------------------------
@@ -741,32 +822,431 @@ The ratio is a measured figure, and no limit applies to it. It comes from the
 model alone. The hardware is not run on these frames, and its agreement with
 the model rests on the Golay frames of the acceptance set.
 
-7 What was not run
+6.4 Coverage
+------------
+
+``make coverage`` measures the block after the decoder, in a run of its own.
+It builds the top-level testbench and the ranking unit testbench in Verilator
+with ``--coverage-line --coverage-user``, runs every folder of
+``dv/tests/cases/grand`` and the ranking unit test with the seed of
+``make test``, and merges their databases apart from the decoder's into
+``build/coverage/grand``. ``dv/run/coverage.py`` then counts the files of
+``rtl/hdo_grand.f`` without those of ``rtl/hdo.f``, so the reset synchronizer,
+delay line, RAM wrapper and model and the SECDED encoder and decoder are
+counted with the decoder's tests only. ``hdo_grand_pkg``, ``hdo_grand_ctrl``
+and ``hdo_grand_top`` hold types and wiring and have no points. Points, targets
+and failures are those of the decoder (Hondo-OSD verification, section 6.1),
+and the uncovered lines and arms are written to
+``build/coverage/grand/uncovered.txt``.
+
+The testbench is built with ``--output-split-cfuncs 2000``. Without it, the
+enumerator lands in a few very large evaluation functions, and the C++
+compiler had not finished the testbench after 25 minutes. The search unit
+testbench is not run under coverage. Its build with coverage had compiled 6 of
+its 76 C++ files after 8 minutes, far beyond the CI budget, so the figures of
+``hdo_grand_search`` and ``hdo_grand_search_enum`` come from the top-level
+folders alone.
+
+Exclusions are kept in ``dv/cover/grand_exclusions.tsv``, in the format of the
+decoder's file. The excluded groups are listed in the following table.
+
+===========================  =====  ============================================
+Group                        Rows   Reason
+===========================  =====  ============================================
+Table functions              22     Called only to set localparams, directly
+                                    or from such a function, so they run at
+                                    elaboration and never in simulation
+Default argument             1      The default of ``at_most`` in the header of
+                                    ``level_flags`` is counted as a point, and
+                                    every call in simulation gives the argument
+Gather lane bound            1      Decided by parameters, never taken at
+                                    NMAX = 256
+State defaults               3      Reached only from a state that no
+                                    assignment writes
+===========================  =====  ============================================
+
+The figures measured by ``make coverage`` with SEED = 1 are given in the
+following table.
+
+===========================  ==========================
+Figure                       Measured
+===========================  ==========================
+Lines                        99.9 % (1,129 of 1,130)
+Branches                     99.6 % (455 of 457)
+Points excluded              88
+Cover points hit             35 of 35
+===========================  ==========================
+
+One line and two arms stay uncovered, because no valid geometry reaches them.
+In ``hdo_grand_rank`` the last row issued straight from the sort state needs a
+job of one row, and in ``hdo_grand_ingest`` a first beat that ends its frame
+without a length error needs a job of one beat. Both need n of 8 or less, and
+the geometry check refuses n below 16.
+
+The cover points of the test plan and their hits are given in the following
+table. The other 22 cover points of the checkers were hit as well, and the
+summary of ``make coverage`` lists all of them.
+
+==============================  ==================  =========================================  =====
+Cover point                     Checker             Event                                      Hits
+==============================  ==================  =========================================  =====
+c_nine_part_head                search              A head of nine parts is emitted            5
+c_lim_zero                      search              A job with LIM = 0 starts its search       13
+c_abandoned                     search              A record without a guess for a job         58
+                                                    without a cause
+c_tie_head_order                search              A later head matches at the best LW and    16
+                                                    is refused
+c_tie_head_same_weight          search              As above, with the head weight of the      2
+                                                    best
+c_tie_tail_index                search              A new best wins over a hit of the same     11
+                                                    head with equal tail weight and a higher
+                                                    tail index
+c_match_heads_behind            search              A new best with later heads in the         4,340
+                                                    pipeline
+c_abort_in_search               search              A flush while the enumerator emits heads   14
+c_ecc_single                    gather              A corrected column                         9,141
+c_ecc_double                    gather              An uncorrectable column                    55
+c_flush_after_events            gather              A flush that cuts a gather after some of   6
+                                                    its ECC events
+c_fifo_full                     ctrl_result         Two results in the result FIFO             39,988
+c_log_clear_over_uncorrectable  ctrl_regs           A clear of ECC_LOG.VALID in the access     11
+                                                    cycle of a corrected event while an
+                                                    uncorrectable column is logged
+==============================  ==================  =========================================  =====
+
+The four folders directed_abort_ecc, directed_abort_timing,
+directed_ecc_log_clear and directed_ecc_saturate of section 3.2 were added for
+coverage.
+
+7 Formal proofs and mutants
+===========================
+
+7.1 Job flow
+------------
+
+The job flow proof (``formal/grand_flow``) runs the sequencer and the result
+unit of the control unit (``hdo_grand_ctrl_seq`` and ``hdo_grand_ctrl_result``)
+with hard decisions and permutations of 16 positions. The register file, the
+column memory and the other units are replaced by free inputs. Each job is
+tagged with its admission number modulo 16, which exceeds the four jobs that
+can lie between admission and the last beat of their result. The proof shows
+the following.
+
+* Every admitted job gets exactly one result, in admission order, with its own
+  tag and slot. At most two jobs are in flight and STATUS.JOBS counts them. No
+  result is committed into a full FIFO or sent before it is committed.
+* A job still in flight after the flush cycle of an abort gets an aborted
+  result, and every other job gets the cause of its own record. TLAST comes on
+  beat 0 of an error or abort result and on beat ceil(n/64) of any other.
+* Admission and record acceptance follow sections 3.3 and 4.1 of the
+  specification, and neither happens while an abort is pending. No job is in
+  flight after the cycle in which an abort completes.
+* Each job ends within the bounds of the following table, with
+  ``m_axis_tready`` high in the cycles given.
+
+==========================  ==============================  =======  ==========
+From                        To                              Bound    Sink ready
+==========================  ==============================  =======  ==========
+Record accepted at A        Last beat of the job's result   A + 12   After A
+Record first offered at V   Record accepted, unless an      V + 5    From V
+                            abort drops it
+Record first offered at V   Last beat of the job's result   V + 14   From V
+CONTROL.ABORT written at W  Abort complete (ABORT_DONE)     W + 11   After W
+==========================  ==============================  =======  ==========
+
+A result here is the decoded, error or aborted result, whichever the job
+gets. The bounds of 12 and 11 cycles are those of sections 4.1 and 10 of the
+specification. The cover task reaches every bound exactly, so none of them can
+be lowered.
+
+The proof assumes the following of the rest of the block.
+
+* ``rst_n`` is low in the first cycle only.
+* A first beat is admitted only while ``ctrl_ingest_admit_ok`` is high, with no
+  cause or the configuration cause.
+* The search starts only a job that is admitted and not yet started, and not
+  after the flush cycle while the abort is pending.
+* The search offers a record only for the oldest started job that has none
+  taken, with that job's tag and slot, and not after the flush cycle. It keeps
+  offering the record until it is taken or flushed.
+* The cause of a record is none, length, configuration or code memory, and a
+  record without a cause has 16 ≤ n ≤ 256.
+
+Every other field of the admission token and the record, the guess, the hard
+decisions, the permutation, the gather events, the abort request and
+``m_axis_tready`` are free in every cycle. The abort request stands for a
+CONTROL write of ABORT = 1 in its access phase. The record's n goes up to 256
+although the banks hold 16 positions, so results of two to five beats occur,
+because the length of a result depends on n alone. The proof does not cover a
+reset after the first cycle, the register decoding of the CONTROL write, the
+column memory or the codeword contents, which the top-level cases check.
+
+``hdo_grand_flow_chk`` asserts the proved properties and the last three
+assumptions as concurrent assertions in every top-level case, and
+``hdo_grand_ctrl_seq_chk`` and ``hdo_grand_ctrl_chk`` assert the admission rule
+and the hold of an offered record. With the bounds of the table, all folders
+of ``dv/tests/cases/grand`` except the known failure directed_late_head passed
+``make test`` with SEED = 1.
+
+``make formal`` ran this proof alone, with
+``FORMAL_JOBS=formal/grand_flow/grand_flow.sby`` and JOBS = 2, on a shared
+machine, with the results of the following table. The time of the prove task
+follows the load of the machine, and three earlier runs took 249 to 356 s.
+
+================  ================  ===============  ============
+Task              Proof             Engine           Result
+================  ================  ===============  ============
+grand_flow_prove  Unbounded         abc pdr          Pass, 342 s
+grand_flow_cover  Cover, depth 28   smtbmc bitwuzla  Pass, 104 s
+================  ================  ===============  ============
+
+7.2 Search
+----------
+
+The search proofs (``formal/grand_search``) run the head enumerator at n = 16
+and 17 and the search unit at n = 16, r = 4. The enumerator harness
+(``grand_enum_formal.sv``) takes the cap at start as the search unit does and
+asserts the following.
+
+* Heads come in strictly increasing head order within a walk, by weight and
+  then by the largest-first list of parts.
+* Each head lies below the bound in force, has distinct parts from 9 to
+  min(n, LIM) listed largest first, and sums to its weight.
+* While the bound stays at or below LIM + 1 and never rises, the walk is busy
+  for at most H + G + 1 cycles. H is the number of sets of distinct parts
+  from 9 to min(n, LIM) with a sum of at most LIM, and G is the number of
+  weights from 9 to LIM below the heaviest head that have no such set.
+* A walk whose bound is LIM + 1 in every cycle emits exactly H heads. H and G
+  come from a partition count that the harness runs at elaboration, for
+  example H = 9 at LIM 16 and 256 at LIM 100 or more for n = 16.
+
+Strict order and the count together mean that every head is emitted exactly
+once. The unit harness (``grand_search_formal.sv``) replaces the enumerator by
+a free head source (``grand_enum_abstract.sv``) that emits heads only while
+busy, below the bound and of the shape above, and ends its walk within
+H + G + 1 cycles. The bank and s0 of the job being searched hold still from
+its acceptance. The harness asserts the following.
+
+* The start pulse equals the token handshake, at most two jobs are inside,
+  and a record comes only for a job inside and carries the oldest token, so
+  every accepted token gets exactly one record, in order.
+* A waiting record is held, and no record follows a flush.
+* Each head syndrome at stage 3 equals s0 XOR the bank columns of the head's
+  parts, formed from the head by a shadow in the harness.
+* Each job ends within H + G + 7 cycles of its acceptance, not counting the
+  cycles in which its record waits for the one ahead. At n = 16, G is at most
+  12. The cover task reaches this bound exactly, and a bound one cycle lower
+  fails.
+
+The tasks are listed in the following table, with the times of one run of
+the proof file with JOBS = 2 on a shared machine, in the way that
+``make formal`` runs it. The tasks run side by side, so each time includes
+waits for the processor. The file took 491 s in all. Most of an enumerator
+task goes to building its model, whatever the depth. Run alone, the two unit
+tasks took 58 s and 16 s.
+
+============  ====================  =============  ===========  ============
+Task          Environment           Proof          Engine       Result
+============  ====================  =============  ===========  ============
+enum16_free   Start, flush, LIM     Bounded,       abc bmc3     Pass, 468 s
+              and bound free in     depth 16
+              every cycle
+enum16_walk   One walk of any LIM,  Bounded,       abc bmc3     Pass, 413 s
+              bound LIM + 1         depth 40
+enum17_walk   As enum16_walk,       Bounded,       abc bmc3     Pass, 491 s
+              n = 17                depth 40
+unit16_prove  Free head source,     Unbounded,     smtbmc       Pass, 329 s
+              tokens, banks and     induction      yices
+              ready free            length 12
+unit16_cover  As unit16_prove       Cover,         smtbmc       Pass, 339 s
+                                    depth 16       yices
+============  ====================  =============  ===========  ============
+
+The bounded tasks leave the following open. Depth 40 holds the whole walk only
+up to LIM 28 at n = 16 and LIM 27 at n = 17, so the head count is proved for
+those limits alone, and order and bound for the part of a walk inside the
+depth. The nine-part head of n = 17 (weight 117) lies beyond every depth. A
+free bound is covered to depth 16 only, and only at n = 16. The unit proof is
+unbounded, but it rests on the enumerator properties, which are proved to
+these depths only. The two walk tasks differ in the cap alone, because the
+enumerator has no size parameter.
+
+``hdo_grand_search_chk`` asserts each of these properties as a concurrent
+assertion, with H and G worked out for the n and LIM of each job, and the
+search unit testbench ran them in the simulator with every job passing. Its
+full walks at LIM 127 for n = 16 and 17, with the nine-part heads, and at
+LIM 64 for n = 256 check the order, the count and the walk length past the
+depth of the proofs.
+
+7.3 Mutants
+-----------
+
+The mutant table of the block, ``dv/mutants/grand_table.tsv``, holds 30 rows
+(g01 to g30) drawn by ``dv/mutants/draw.py`` over the design files of the
+block. The draw, the operators, the copy of the tree and the verdicts are
+those of the decoder's table (Hondo-OSD verification, section 6.3). Each row
+names the test expected to catch it, which is the search or ranking unit
+testbench or one top-level folder. The rows fall on nine units, as listed in
+the following table.
+
+=====================  ====  ============
+Unit                   Rows  Control rows
+=====================  ====  ============
+hdo_grand_search_enum  6     1
+hdo_grand_search       4     1
+hdo_grand_gather       6     3
+hdo_grand_rank         4     3
+hdo_grand_ctrl_regs    4     2
+hdo_grand_ctrl_seq     2     2
+hdo_grand_ingest       2     1
+hdo_grand_ctrl_mem     1     1
+hdo_grand_ctrl_result  1     1
+Total                  30    15
+=====================  ====  ============
+
+``make mutants`` runs this table after the decoder's, each row on its own copy
+of the tree in the build folder. No run of the block's table is recorded in
+this document, so it gives no verdict for any row.
+
+8 Layout and netlist checks
+===========================
+
+8.1 Flow
+--------
+
+``make pnr`` takes the block whole at full size (NMAX = 256, RMAX = 32) after
+the decoder, with no reduced configuration. Synthesis reads
+``syn/hdo_grand_top.sdc``, which has the decoder's clock, setup margin and
+port delays, with separate minimum and maximum delays on every port. The
+router lays the netlist out from ``pnr/grand/config.mk`` at the slow (WC) and
+fast (BC) corners, with the column memory as two 64 x 256 RAM macros, and
+with the decoder's hold margin and hook scripts. Each step also runs alone
+with ``TOP=hdo_grand_top`` (``make synth``, ``make layout``, ``make equiv``
+and ``make gate-test``).
+
+8.2 Netlist tests
+-----------------
+
+``make gate-test`` runs two tests on the netlist of make synth in the
+simulator, in four states from X, with the ASAP7 cell models of the platform
+and the decoder's RAM macro models (``dv/gate/gate_macros.sv``). The tests are
+listed in the following table.
+
+===========  ===================  =============================================
+Test         Testbench            Passes when
+===========  ===================  =============================================
+reset        tb_grand_gate_reset  With every input idle and ``rst_n`` low for 8
+                                  cycles, then high for 64, ``s_axis_tready``,
+                                  ``m_axis_tvalid``, ``m_axis_tlast``,
+                                  ``pready``, ``pslverr`` and ``irq`` are 0 or
+                                  1 at every falling clock edge, and
+                                  ``s_axis_tready``, ``m_axis_tvalid`` and
+                                  ``pready`` are low in reset and in the two
+                                  synchronizer cycles after it
+case         tb_grand_gate        One case folder (``GATE_CASE``, by default
+                                  ``grand/directed_codes``) passes with 20 %
+                                  input gaps and 20 % random stalls of
+                                  ``m_axis_tready``, every result equal to the
+                                  model's
+===========  ===================  =============================================
+
+``tb_grand_gate`` replays a case with the components of ``tb_grand_top`` and
+the port checker ``tb_grand_chk``, bound into the netlist. It runs APB, frame,
+wait, IRQ and sink commands only, because memory bit flips and resets reach
+into the RTL hierarchy or cut results, and it fails on any other command. It
+measures no latency, because the search record that latency is timed from is
+inside the netlist.
+
+8.3 Results
+-----------
+
+The results of the following table were measured on the whole block, after
+the rework of the search enumerator that holds each level's table entries in
+flops. Layout ran with NUM_CORES = 4 on a machine shared with other runs.
+
+=====================  ===============================================  ================
+Check                  Result                                           Make target
+=====================  ===============================================  ================
+Synthesis              168,073 cells, 22,333 flops, 25,520 µm², worst   make synth
+                       slack +2.0 ps by the layout estimate and
+                       +7.7 ps with ideal clocks
+Routed design          181,901 cells and 2 macros, 47.4 % utilization   make layout
+                       of a 55,980 µm² core
+Setup slack, WC, BC    +149.9 ps and +763.9 ps, no negative path        make layout
+Hold slack, WC, BC     +65.5 ps and +16.8 ps, no negative path          make layout
+Routing                0 of 183,666 nets unrouted, 0 router DRC         make layout
+                       violations
+Equivalence            No verdict (section 8.4)                         make equiv
+Reset from X           Pass, every control output known in reset and    make gate-test
+                       in the 64 cycles after it
+Netlist case           Pass, 80 of 80 results of directed_codes         make gate-test
+                       (n = 16 to 256) equal to the model's
+=====================  ===============================================  ================
+
+The worst setup paths at WC start at the APB inputs (``psel`` and
+``paddr``) and end in the register unit. Every path between flops, the
+search enumerator's loop among them, has more slack. Layout took 8.2 minutes,
+synthesis under a minute and both netlist tests 20 s.
+
+8.4 Equivalence
+---------------
+
+``make equiv`` has given no verdict on this block, so it fails. The flat
+reference is larger than the checker's default limit, because the search
+enumerator's constant tables are read as wide multiplexers, and the job raises
+the limit. A run on the synthesized netlist without a reset ended with no
+answer after 1,800 s, at a peak of 13.4 GB, finding no relation between the
+registers of the two designs. The job now starts the proof after 4 cycles with
+``rst_n`` low. Four runs of it on the routed netlist were stopped after 1 to
+21 minutes with no answer, when the machine that they shared with other runs
+ran short of memory. The proof needs about 16 GB free, and tools/README.rst
+gives the settings and the checker's answers. Whether the netlist is
+equivalent to the RTL is therefore open, and only the netlist tests of section
+8.2 relate the two.
+
+9 What was not run
 ==================
 
-7.1 Checks not run
+9.1 Checks not run
 ------------------
 
-The following checks have not been run on the ORBGRAND block.
+``make test``, ``make coverage``, the two proof files of the block,
+``make synth``, ``make layout`` at the WC and BC corners and
+``make gate-test`` were run on the block, with the results of sections 6 to 8.
+``make equiv`` was run and gave no verdict (section 9.2). The following checks
+were not run, or were run in part only.
 
-* Line and branch coverage. ``make coverage`` leaves out the block's unit
-  tests and cases, and no exclusion list exists for its files.
-* Cover points. The checkers hold cover properties, but no run reports their
-  hits.
-* Formal proofs. ``formal`` holds the decoder's proofs only, and none of the
-  properties of the block has been proved.
-* Mutants. No mutant table of the block (``dv/mutants/grand_table.tsv``) has
-  been drawn, so no mutant of the block has been run.
-* Synthesis, timing at 600 MHz, layout, equivalence and netlist tests.
+* Mutants. The table of section 7.3 exists, but no run of ``make mutants`` on
+  it is recorded here.
+* Proofs. The job flow proof is unbounded, but it covers the sequencer and the
+  result unit alone, at 16 positions, and leaves out a reset after the first
+  cycle, the register decoding of CONTROL, the column memory and the codeword
+  contents. The enumerator proofs are bounded, at depth 40 for one walk at
+  n = 16 and 17, and at depth 16 for a free bound at n = 16 only. Depth 40
+  holds the whole walk only up to LIM 28 at n = 16 and LIM 27 at n = 17, so
+  the head count, and the order and length of a whole walk, are proved for
+  those limits alone. No proof reaches the nine-part head. The unbounded
+  search unit proof rests on the enumerator properties at these depths. No
+  proof covers the ingest, ranking, gather, register or column memory units.
+  Past the depths, the order, count and walk length are checked by the
+  assertions of ``hdo_grand_search_chk`` in simulation only (section 7.2).
+* Coverage of the search unit testbench, whose build under coverage is too
+  slow (section 6.4).
+* The top-level cases in four states. They start the design from two-state
+  values, and only the netlist tests run four states.
 * The Verilator runs of ``make test-verilator``, and ``make lint`` and
   ``make elab``, whose results are not recorded here.
 
-7.2 Known issues and limits
+9.2 Known issues and limits
 ---------------------------
 
-* directed_late_head fails its latency limit. H of section 5.6 counts the
-  heads of weight below LW, but a result with an empty tail is reached only
-  after the heads of weight LW that come before its own. A single flip at
+* ``make equiv`` gives no verdict on the routed netlist, so it fails, and
+  whether the netlist equals the RTL is open (section 8.4). Only the netlist
+  tests relate the two.
+* directed_late_head fails its latency limit. H of section 5.6 of the
+  specification counts the heads of weight below LW, but a result with an
+  empty tail is reached only after the heads of weight LW that come before its
+  own. A single flip at
   rank 64 at n = 256 and LIM 64 visits 296 of them, so the job took 3,184
   cycles against 200 + H = 3,029. The flip at rank 64 with LIM 127 in
   directed_guesses (n = 64) shows the same at 334 cycles beyond H, in a folder
@@ -785,8 +1265,8 @@ The following checks have not been run on the ORBGRAND block.
   because they depend on where the abort fell. The results near each abort
   use the A forms, so either outcome passes.
 * The assertion known_outputs of the port checker acts only in a four-state
-  run, and the runs of the block so far starts the design from two-state
-  values.
+  run. The top-level cases start the design from two-state values, so it acts
+  only in the netlist tests of section 8.2.
 * ``irq`` is checked only where a case gives ``IRQ``, results lost to a reset
   are not compared, and outside ``RSTW`` no APB transfer is in progress when
   ``rst_n`` asserts.
