@@ -33,6 +33,9 @@ report="$out_dir/report.tsv"
 test_timeout=${MUTANT_TIMEOUT:-300}
 equiv_timeout=${EQUIV_TIMEOUT:-900}
 
+# The search units unroll loops past the reader's default limit
+read_options="--unroll-limit 1000000"
+
 # -----------------------------------------------------------------------------
 # Helpers
 # -----------------------------------------------------------------------------
@@ -79,24 +82,44 @@ listed_equivalent() {
   [ -f "$equivalents" ] && grep -q "^$1[[:space:]]" "$equivalents"
 }
 
-# Equivalence of the mutated module with the original, by eqy. Every design
-# source is read, so the module may instantiate others.
+# Equivalence of the mutated module with the original. Every design source is
+# read, so the module may instantiate others. A mutant whose elaborated netlist
+# equals the original's needs no solver. That is checked first, because eqy
+# does not finish on the search units. Any other mutant goes to eqy.
 #   prove_equivalent TREE FILE
 prove_equivalent() {
-  local tree=$1 file=$2 module sources
+  local tree=$1 file=$2 module sources side
   module=$(basename "$file" .sv)
   mkdir -p "$tree/equiv/gold" "$tree/equiv/gate"
   cp "$root"/rtl/*.sv "$tree/equiv/gold/"
   cp "$tree"/rtl/*.sv "$tree/equiv/gate/"
   sources=$(cd "$root/rtl" && ls hdo_pkg.sv; ls *.sv | grep -v '^hdo_pkg\.sv$')
+  : > "$tree/equiv.log"
+
+  # Netlists are written without attributes, which hold the source paths
+  for side in gold gate; do
+    if ! (cd "$tree/equiv" && timeout --kill-after=10 "$equiv_timeout" yosys -q \
+        -p "read_slang $(printf "$side/%s " $sources) $read_options --top $module" \
+        -p "prep -top $module" -p memory_map -p "write_verilog -noattr $side.v") \
+        >> "$tree/equiv.log" 2>&1; then
+      echo "elaboration of the $side design failed" >> "$tree/equiv.log"
+      return 1
+    fi
+  done
+  if cmp -s "$tree/equiv/gold.v" "$tree/equiv/gate.v"; then
+    echo "elaborated netlists identical" >> "$tree/equiv.log"
+    equiv_method="identical elaborated netlists"
+    return 0
+  fi
+
   cat > "$tree/equiv/mutant.eqy" << EQY
 [gold]
-read_slang $(printf 'gold/%s ' $sources) --top $module
+read_slang $(printf 'gold/%s ' $sources) $read_options --top $module
 prep -top $module
 memory_map
 
 [gate]
-read_slang $(printf 'gate/%s ' $sources) --top $module
+read_slang $(printf 'gate/%s ' $sources) $read_options --top $module
 prep -top $module
 memory_map
 
@@ -105,8 +128,9 @@ use sby
 depth 2
 engine smtbmc bitwuzla
 EQY
+  equiv_method="eqy"
   (cd "$tree/equiv" && timeout --kill-after=10 "$equiv_timeout" eqy -f mutant.eqy) \
-    > "$tree/equiv.log" 2>&1
+    >> "$tree/equiv.log" 2>&1
 }
 
 # One mutant from copy to verdict, written to its own folder
@@ -138,7 +162,7 @@ run_one() {
         TEST_TIMEOUT="$test_timeout" "${select[@]}" > "$tree/test.log" 2>&1; then
       if listed_equivalent "$id"; then
         if prove_equivalent "$tree" "$file"; then
-          verdict=equivalent; detail="proved by eqy, see $tree/equiv.log"
+          verdict=equivalent; detail="proved by $equiv_method, see $tree/equiv.log"
         else
           verdict=error; detail="equivalence not proved, see $tree/equiv.log"
         fi

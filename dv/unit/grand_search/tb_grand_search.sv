@@ -91,6 +91,67 @@ module tb_grand_search;
   );
 
   // ---------------------------------------------------------------------------
+  // Enumerator tables
+  // ---------------------------------------------------------------------------
+  // An entry that no reachable state selects must still be defined, because
+  // synthesis is free to fill an undefined one. Verilator is two-state and
+  // cannot see such an entry, so the check runs in the simulator only.
+`ifndef VERILATOR
+  localparam int LEVELS = hdo_grand_pkg::HEAD_LEVELS;
+
+  logic [LEVELS-2:0]             step_unknown;
+  logic [LEVELS-2:0][LEVELS-1:1] jump_unknown;
+
+  for (genvar level = 0; level < LEVELS - 1; level++) begin : g_step_table
+    assign step_unknown[level] = $isunknown(u_n256.dut.u_enum.g_level[level].g_moves.STEP_STACK);
+
+    for (genvar j = 1; j < LEVELS; j++) begin : g_jump_table
+      if (j < LEVELS - level) begin : g_open
+        assign jump_unknown[level][j] = $isunknown(
+            u_n256.dut.u_enum.g_level[level].g_moves.g_jump[j].g_open.JUMP_STACK
+        );
+      end else begin : g_closed
+        assign jump_unknown[level][j] = 1'b0;
+      end
+    end
+  end
+
+  function automatic int table_errors();
+    int count;
+    count = 0;
+    for (int level = 0; level < LEVELS - 1; level++) begin
+      if (step_unknown[level]) begin
+        $display("ERROR step table of level %0d has undefined entries", level);
+        count++;
+      end
+      for (int j = 1; j < LEVELS; j++) begin
+        if (jump_unknown[level][j]) begin
+          $display("ERROR jump table of level %0d, j = %0d has undefined entries", level, j);
+          count++;
+        end
+      end
+    end
+    if ($isunknown(u_n256.dut.u_enum.START_STACK)) begin
+      $display("ERROR start table has undefined entries");
+      count++;
+    end
+    if ($isunknown(u_n256.dut.u_enum.AHEAD)) begin
+      $display("ERROR look-ahead table has undefined entries");
+      count++;
+    end
+    if ($isunknown(u_n256.dut.u_enum.TOP_WEIGHT)) begin
+      $display("ERROR top weight table has undefined entries");
+      count++;
+    end
+    if ($isunknown(u_n256.dut.TAIL_ORDER) || $isunknown(u_n256.dut.ORDER_WEIGHT)) begin
+      $display("ERROR tail order has undefined entries");
+      count++;
+    end
+    return count;
+  endfunction
+`endif
+
+  // ---------------------------------------------------------------------------
   // Verdict
   // ---------------------------------------------------------------------------
   initial begin
@@ -101,6 +162,9 @@ module tb_grand_search;
 
     total_errors = 0;
     total_jobs   = 0;
+`ifndef VERILATOR
+    total_errors = table_errors();
+`endif
     for (int index = 0; index < INSTANCES; index++) begin
       total_errors += errors[index];
       total_jobs += jobs_checked[index];
