@@ -1105,8 +1105,44 @@ Total                  30    15
 =====================  ====  ============
 
 ``make mutants`` runs this table after the decoder's, each row on its own copy
-of the tree in the build folder. No run of the block's table is recorded in
-this document, so it gives no verdict for any row.
+of the tree in the build folder. A run of the whole table
+(``dv/mutants/run.sh dv/mutants/grand_table.tsv``, the command of
+``make mutants``) ended with 27 rows killed, 1 proved equivalent and 2 waived.
+The rows that the first run left alive were settled as given in the
+following table.
+
+=====  =========================================  ===================================
+Row    Fault                                      Verdict
+=====  =========================================  ===================================
+g10    Gather marks a row valid in the cycle      Killed by ``directed_abort``, whose
+       after an abort                             aborts meet a gather; the gather and
+                                                  sequencer checkers see a done pulse
+                                                  without a job
+g22,   A constant table of the enumerator         Killed by the search unit test,
+g25    leaves its first entry undefined           which checks that no entry of the
+                                                  enumerator's and the search's
+                                                  constant tables is unknown. The
+                                                  entries are never selected, so the
+                                                  decoding results do not change
+g26    The read range of a head level starts      Proved equivalent: the elaborated
+       its count at 1 instead of 0                netlists of the unit are identical,
+                                                  because every level can hold a part
+                                                  of rank 1
+g05    The register file leaves its busy flag     Waived: busy is read only when a
+       low when a transfer starts                 transfer starts, and the next cycle
+                                                  ends the transfer, so only a master
+                                                  that breaks the APB protocol could
+                                                  tell
+g18    The bank clear of gather is set, not       Waived: it only clears both contexts
+       clear, in reset                            in the first cycle after reset, and
+                                                  every job clears its context before
+                                                  it writes or reads it
+=====  =========================================  ===================================
+
+The equivalence step first elaborates the original and the mutated module and
+compares the two netlists, and only when they differ runs eqy. eqy does not
+finish on the search units at full size, so a row there is proved only when
+the netlists are identical.
 
 8 Layout and netlist checks
 ===========================
@@ -1210,14 +1246,14 @@ equivalent to the RTL is therefore open, and only the netlist tests of section
 9.1 Checks not run
 ------------------
 
-``make test``, ``make coverage``, the two proof files of the block,
-``make synth``, ``make layout`` at the WC and BC corners and
-``make gate-test`` were run on the block, with the results of sections 6 to 8.
-``make equiv`` was run and gave no verdict (section 9.2). The following checks
-were not run, or were run in part only.
+``make lint``, ``make elab``, ``make test``, ``make coverage``, the two proof
+files of the block, the mutant table, ``make synth``, ``make layout`` at the WC
+and BC corners and ``make gate-test`` were run on the block, with the results
+of sections 6 to 8. ``make equiv`` was run and gave no verdict (section 9.2).
+The following checks were not run, or were run in part only.
 
-* Mutants. The table of section 7.3 exists, but no run of ``make mutants`` on
-  it is recorded here.
+* Mutants. Two rows are waived with reasons and one is proved equivalent by
+  identical netlists rather than by eqy (section 7.3).
 * Proofs. The job flow proof is unbounded, but it covers the sequencer and the
   result unit alone, at 16 positions, and leaves out a reset after the first
   cycle, the register decoding of CONTROL, the column memory and the codeword
@@ -1234,8 +1270,9 @@ were not run, or were run in part only.
   slow (section 6.4).
 * The top-level cases in four states. They start the design from two-state
   values, and only the netlist tests run four states.
-* The Verilator runs of ``make test-verilator``, and ``make lint`` and
-  ``make elab``, whose results are not recorded here.
+* ``make test-verilator`` on every folder. The Verilator runs of
+  ``make coverage`` cover the top-level cases, and the search unit testbench
+  was built and passed in Verilator once, in a build of 27 minutes.
 
 9.2 Known issues and limits
 ---------------------------

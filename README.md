@@ -11,6 +11,11 @@ best candidate leaves with its metric, the margin to the runner-up and a status
 word that says whether a stop rule certified it. This is release 1.0, which
 the ID register reports as 0x48444F10.
 
+The repository also holds hdo_grand, an ordered-reliability GRAND (ORBGRAND)
+decoder for codes up to 256 bits, with its own top, file list, documents,
+register header and results. It is described in section 6. Sections 1 to 5
+speak of the decoder.
+
 The block has one clock of 600 MHz and one asynchronous reset. Frames of 6-bit
 soft values arrive on an AXI4-Stream slave, results leave on an AXI4-Stream
 master, and software loads two code slots and the pattern table over APB4.
@@ -59,20 +64,21 @@ The command that CI runs is:
 make -k lint test elab coverage mutants formal
 ```
 
-On a clean clone with two jobs on an eight-core machine that other runs shared,
-it took 34.8 minutes. The length-4 ranking proof, added after that run, takes
-about 3 minutes more.
+CI passes `JOBS=4` on a machine of eight cores or more and keeps the default of
+two jobs elsewhere. Every target covers both blocks.
 
-A release also passes `make pnr`, which runs outside CI. It synthesizes the
-whole block, lays it out at full size with its three RAM macros by the stock
-OpenROAD flow (settings in pnr/config.mk, constraints in syn/hdo_top.sdc),
-proves the routed netlist equal to the RTL (`make equiv`) and runs the
-synthesized netlist in the simulator from X (`make gate-test`). On eight cores
-it took 10.2 minutes.
+A release also passes `make pnr`, which runs outside CI. For each block it
+synthesizes the whole block, lays it out at full size with its RAM macros by
+the stock OpenROAD flow, proves the routed netlist equal to the RTL
+(`make equiv`) and runs the synthesized netlist in the simulator from X
+(`make gate-test`). The decoder's settings are in pnr/config.mk with the
+constraints syn/hdo_top.sdc, and the ORBGRAND block's in pnr/grand/config.mk
+with syn/hdo_grand_top.sdc. On eight cores the decoder's run took 10.2 minutes.
 
 The other targets are `make test-verilator`, `make accept`,
 `make accept-ml`, `make sizing`, `make formal`, `make synth` (optionally
-`TOP=<module>` for one unit), `make layout` and `make cases`. Coverage,
+`TOP=<module>` for one unit, or `TOP=hdo_grand_top` for the ORBGRAND block),
+`make layout` and `make cases`. Coverage,
 proofs, mutants and the netlist checks are described in doc/verification.rst.
 Every build product goes to build/. The reference model needs Python 3 with
 NumPy, galois and pytest, and synthesis and layout find the ASAP7 platform
@@ -151,9 +157,9 @@ gain of the full table (thesis section 3.2), is given in the following table.
 
 ## 5 Known issues
 
-The known issues are listed in the following table. No test in the suite
-fails, so dv/known_failures.txt is empty. None of them is a data corruption or
-a hang.
+The known issues are listed in the following table. No test of the decoder
+fails, and dv/known_failures.txt lists only a test of the ORBGRAND block. None
+of them is a data corruption or a hang.
 
 | Issue | Reason |
 |---|---|
@@ -168,3 +174,109 @@ a hang.
 | GMD seldom certifies between 1 and 5 dB, even on the frame's largest magnitude | At the quantizer scale the largest magnitude is at or near 31 in most frames; the GMD cases add frames at 7 to 13 dB so that the stop path is exercised |
 | The near-ML figure depends on the ML tie rule | Counting every tie against the sent word as an ML success gives 234 errors and a ratio of 1.068 |
 | ``abort_sweep`` and ``abort_ecc_commit`` accept either the decoded or the aborted result for jobs near the abort | Which jobs an abort reaches depends on timing that the ports do not show; ``abort_stages`` checks the stage-controlled aborts exactly |
+
+## 6 ORBGRAND block
+
+### 6.1 Design
+
+hdo_grand is an ordered-reliability GRAND (ORBGRAND) decoder for binary linear
+codes with 16 ≤ n ≤ 256 and r = n − k ≤ 32, delivered in the same repository
+and the same style as the decoder. It ranks the positions of a frame by
+reliability and guesses the noise: it flips sets of the least reliable
+positions in order of growing logistic weight and stops at the first guess
+whose syndrome is zero, or abandons the frame at a logistic-weight limit (LIM)
+given with each frame. It needs only the parity-check matrix, so any code that
+fits can be loaded into one of its two slots. The search tests one head (the
+part of a guess at ranks 9 and up) a cycle together with all 256 tails (ranks
+1 to 8), in weight-major head order. This is release 0.1, which the ID
+register reports as 0x48444701.
+
+The block shares the decoder's input lane format, reset scheme, register
+conventions and result-stream style, and has a top of its own,
+`hdo_grand_top` (file list rtl/hdo_grand.f, checkers rtl/hdo_grand_sva.f).
+Its ports, registers and decoding rules are specified in
+doc/grand_interface.rst, its units in doc/grand_design.rst and its tests in
+doc/grand_verification.rst. The register header is sw/hdo_grand_regs.h.
+
+The units and the streams between them are shown in the following diagram.
+
+```
+               +-----------------------------------------------------------------+
+ s_axis ------>| hdo_grand_ingest --> hdo_grand_rank --> hdo_grand_gather         |
+ soft values   |   histogram beats      placement  ^        | columns by rank,     |
+               |                        row reads  |        v s0                   |
+               |                                   |   hdo_grand_search            |
+               |                                   |     heads, 256 tails, best    |
+               |                                   |        |                      |
+ APB4 <------->| hdo_grand_ctrl: registers, SECDED column memory, admission, abort, |
+ irq <---------|   error log, codeword rebuild, result FIFO <-+                     |
+ m_axis <------|                                                                 |
+ results       +-----------------------------------------------------------------+
+```
+
+### 6.2 Features
+
+The features are listed in the following table.
+
+| Feature | Value |
+|---|---|
+| Codes | Binary linear, 16 ≤ n ≤ 256, 1 ≤ r ≤ 32, r < n, given by the parity-check matrix |
+| Code slots | 2, loadable over APB one column at a time while the other slot decodes |
+| Guess order | Logistic weight, then head (by weight, then lexicographic), then tail index |
+| Search | One head and its 256 tails a cycle, LIM of 0 to 127 per frame |
+| Outcomes | Decoded, abandoned, saturated, error, with LW, HW and the saturated count |
+| Memory protection | SECDED on every column, uncorrectable columns kept in the error log |
+| Frames in flight | 2, one in the front end and one in the search, with abort and interrupt |
+| Latency target, n = 256 | 200 + H cycles, H the heads of weight up to min(LIM, LW − 1) |
+| Rate target, n = 256, H ≤ 32 | One frame per 100 cycles |
+
+### 6.3 Measured results
+
+The results are listed in the following table with the target that measured
+each one. The case folders are those of dv/tests/cases/grand. Synthesis and
+layout figures are taken as for the decoder (section 4). H is the head count
+of the specification (doc/grand_interface.rst section 5.6), which the model
+computes for every frame.
+
+| Result | Requirement | Measured | Make target |
+|---|---|---|---|
+| Results equal to the model, five codes, several Eb/No points | 3,000 frames, random backpressure on both streams | 3,000 of 3,000 (``acceptance_*``) | make test |
+| Latency, n = 256 | ≤ 200 + H cycles | at most 150 cycles over H in every n = 256 acceptance folder (``acceptance_random256``) | make test |
+| Latency, result with an empty tail late in its weight | ≤ 200 + H cycles | missed, 3,184 against 3,029 at rank 64 and 2,154 against 2,086 at rank 60 (``directed_late_head``) | make test |
+| Worst case, n = 256, LIM = 64, abandoned | ≤ 200 + 3,126 cycles | 3,186 cycles, and the codeword frame behind it within its limit (``worst_random256``) | make test |
+| Sustained rate, n = 256, every job with H ≤ 32 | ≤ 100 cycles a frame | 74.0 cycles a frame (``rate_random256``) | make test |
+| Latency, n of 16, 24 and 127 (no target) | | at most 27, 31 and 58 cycles over H | make test |
+| Search rate | One head a cycle | 3,126 heads in 3,134 cycles, abandoned at LIM = 64 | make test (search unit test) |
+| Golay frame errors, 3 dB, LIM = 64, 20,000 frames (no limit) | | 269 against 231 for exhaustive ML (1.165), in the model | make cases |
+| Worst setup slack after synthesis | ≥ 0 ps | +2.0 ps by the layout estimate, +7.7 ps with ideal clocks | make synth TOP=hdo_grand_top |
+| Cells, flops and area after synthesis | | 168,073 cells, 22,333 flops, 25,520 µm² | make synth TOP=hdo_grand_top |
+| Worst setup slack, routed, WC and BC | ≥ 0 ps | +149.9 ps and +763.9 ps | make pnr |
+| Worst hold slack, routed, WC and BC | ≥ 0 ps | +65.5 ps and +16.8 ps | make pnr |
+| Routing | Every net, no DRC violation | 0 of 183,666 nets unrouted, 0 router DRC violations, 181,901 cells and 2 macros, 47.4 % utilization | make pnr |
+| Routed netlist against the RTL | Proved equal | No verdict | make pnr (make equiv TOP=hdo_grand_top) |
+| Synthesized netlist, ``directed_codes`` with backpressure | Passes | 80 of 80 results | make pnr (make gate-test TOP=hdo_grand_top) |
+| Synthesized netlist from X | Every control output known out of reset | Known from reset on | make pnr (make gate-test TOP=hdo_grand_top) |
+| Line and branch coverage | ≥ 90 % | 99.9 % of lines, 99.6 % of branches, 88 points excluded with reasons | make coverage |
+| Cover points of the test plan | All | 35 of 35 | make coverage |
+| Proofs at n = 16, r = 4 (and n = 17) | Order, count, syndromes, jobs | Job flow unbounded; search syndromes and records unbounded; head order and bound to depth 16 with a free bound; whole walk and head count to LIM 28 at n = 16 and LIM 27 at n = 17 | make formal |
+| Mutants | 30 drawn over the block's units, at most 2 waived | 27 killed, 1 proved equivalent (identical elaborated netlists), 2 waived (30 rows) | make mutants |
+
+### 6.4 Known issues
+
+The known issues of the block are listed in the following table. None of them
+is a data corruption or a hang. The block is not released, and its ID register
+gives release 0.1.
+
+| Issue | Reason |
+|---|---|
+| The latency target of 200 + H is missed when the result has an empty tail and its head comes late in its weight (``directed_late_head``, listed in dv/known_failures.txt) | H leaves out the heads of the result's own weight that precede its head. They are guesses ahead of the result in the specified order, so a search of one head a cycle must test them |
+| The routed netlist is not proved equal to the RTL | The search's constant tables give a flat reference of 232,175,556, over the checker's default limit, and with the limit raised the checker gave no answer after 30 minutes at 13.4 GB |
+| The enumerator's whole walk and head count are proved only up to LIM 28 at n = 16 and LIM 27 at n = 17, and no proof reaches the nine-part head | Induction on the enumerator gave no verdict; the simulation assertions check every walk of every test |
+| Synthesis meets with +2.0 ps by the layout estimate | The routed block meets with +149.9 ps at WC |
+| Hold slack at BC is +16.8 ps, with the RAM macros timed from their one Liberty corner | As for the decoder |
+| The search unit holds about half of the block's cells | The enumerator keeps every table entry its one-cycle loop reads in flops, which closed the loop's timing |
+| One line and two branch arms of ranking and ingest are not covered | They need a job of one row (n ≤ 8), which the slot check refuses |
+| The search unit testbench is not run under coverage | Its build with coverage did not finish in reasonable time; the search's figures come from the top-level cases |
+| The latency start point is the record handshake between the search and the result unit | No port shows the end of the older job's search, so the testbench reads that top-level net |
+| The block's ingest and register files repeat the structure of the decoder's (hold register, admission, frame state, byte merge, APB response) | Sharing them would change decoder files, which keep their behavior and netlist |
+| DRC is the router's count only, and the netlist tests run on the synthesized netlist | As for the decoder |
