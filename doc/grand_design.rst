@@ -197,8 +197,14 @@ codeword beats. Error and aborted results are a status word alone.
 ========
 
 The block runs at 600 MHz on the ASAP7 slow corner. The only one-cycle loop of
-the search is the enumerator's successor, whose inputs are registered per level
-so that the loop is a few 7-bit compares and multiplexers. Every other stage
+the search is the enumerator's successor. Each level holds in flops whether it
+can grow, which move it would take and every table entry that the move needs,
+all worked out a cycle ahead from registered values, and the start state of
+the next weight is held the same way. The loop is then a pick of the deepest
+level that can grow and one AND-OR select of the prepared next states, with no
+table lookup after the pick. The cost is area, because the prepared entries
+of every level are flops, and the search holds about half of the block's
+cells. Every other stage
 of the search, the 256 compares and the priority encoder included, is
 pipelined. The histogram adds per-level increments formed from lane matches,
 and the prefix sum takes at most two adders a cycle, as in the decoder's
