@@ -287,9 +287,9 @@ the following table with the fix that the design now has.
        within a weight comes from a closed form per level and a constant table
        of minimal completions, and the head syndrome is an XOR of up to nine
        bank columns with no loop.
-     - ``directed_single_flips`` (ranks 16 and 18) and the latency check
-       against H of every n = 256 folder. The enumerator proof of order and
-       count is not written yet
+     - ``directed_single_flips`` (ranks 16 and 18), the latency check
+       against H of every n = 256 folder, and the enumerator proofs of order
+       and count (``formal/grand_search``, bounded)
    * - G2
      - n = 256 frames with H = 8 sent back to back. Ranking that starts after
        the last beat and gather that starts after ranking give 32 + 70 + 32
@@ -344,8 +344,9 @@ the following table with the fix that the design now has.
        is (17 16 15 14 13 12 11 10 9), of weight 117.
      - Low
      - The enumerator proof is also run at n = 17.
-     - Not covered by a proof yet. The search unit testbench runs n = 17 with
-       the nine-part head
+     - The enumerator proof at n = 17 (``formal/grand_search``) holds the
+       whole walk only up to LIM 27 and does not reach the nine-part head,
+       which the search unit testbench and ``directed_nine_parts`` run
    * - G8
      - The decoder's 8-bit N cannot hold n = 256, and a frame of 256 saturated
        symbols would report a count of 0.
