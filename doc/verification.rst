@@ -1045,24 +1045,30 @@ flow_cover      Cover, depth 24               smtbmc bitwuzla  Pass, 15 s
 gje_prove       Unbounded, induction length   smtbmc bitwuzla  Pass, 171 s
                 4
 gje_cover       Cover, depth 40               smtbmc bitwuzla  Pass, 21 s
-rank_n01 to     Bounded, depth 12, one task   btor btormc      Pass, 5, 14 and
-rank_n03        per job length 1 to 3                          94 s
-rank_n04        Bounded, depth 12, job        smtbmc bitwuzla  Pass, 297 s
+rank_n01 to     Bounded, depth 12, one task   btor btormc      Pass, 2, 5 and
+rank_n03        per job length 1 to 3                          79 s
+rank_n04        Bounded, depth 12, job        smtbmc bitwuzla  Pass, 99 s
                 length 4
-rank_histogram  Bounded, depth 8              smtbmc bitwuzla  Pass, 41 s
-rank_suffix     Bounded, depth 11             smtbmc bitwuzla  Pass, 45 s
-rank_place      Bounded, depth 16             smtbmc bitwuzla  Pass, 269 s
-rank_bank       Bounded, depth 17             smtbmc bitwuzla  Pass, 21 s
-rank_perm       Bounded, depth 17             smtbmc bitwuzla  Pass, 91 s
-rank_order      Unbounded, induction length   smtbmc bitwuzla  Pass, 24 s
+rank_histogram  Bounded, depth 8              smtbmc bitwuzla  Pass, 15 s
+rank_suffix     Bounded, depth 11             smtbmc bitwuzla  Pass, 38 s
+rank_place      Bounded, depth 16             smtbmc bitwuzla  Pass, 98 s
+rank_bank       Bounded, depth 17             smtbmc bitwuzla  Pass, 11 s
+rank_perm       Bounded, depth 17             smtbmc bitwuzla  Pass, 75 s
+rank_order      Unbounded, induction length   smtbmc bitwuzla  Pass, 17 s
+                1
+rank_windows    Unbounded, induction length   smtbmc z3        Pass, under 1 s
+                1
+rank_reference  Unbounded, induction length   smtbmc bitwuzla  Pass, 4 s
+                1
+rank_distinct   Unbounded, induction length   smtbmc bitwuzla  Pass, 49 s
                 1
 ==============  ============================  ===============  =====================
 
 The ranking rows were measured later than the others, by ``make formal`` with
 ``FORMAL_JOBS=formal/rank/rank.sby`` and JOBS=2 on an 8-core machine under a
-load of about 10. Their times run from the start of the engine to the verdict
+load of 5 to 8. Their times run from the start of the engine to the verdict
 in each task's log, because the times that ``formal.py`` reports also count
-the wait for a free process. The whole file took 475 s.
+the wait for a free process. The whole file took 299 s.
 
 The proofs check the following properties at NMAX = 16 and KMAX = 8.
 
@@ -1129,19 +1135,54 @@ rank_order      For any levels from 0 to 31, the reference  ``a_reference_ordere
                 level of p is at least the level of q.
                 This task has no state and no RTL
                 (``rank_order.sv``).
+rank_windows    For any values of the 32 bins, the three    ``a_suffix``
+                windows of rank_suffix applied in turn
+                leave in bin b the sum of bins b + 1 to
+                31, modulo 32 like the bins.
+rank_reference  For any levels, n from 1 to 16 and p below  ``a_reference_ranks``
+                n, the positions below n at a level above
+                that of p, plus the positions of its level
+                in the groups before that of p, plus the
+                earlier positions of its level in its
+                group, equal the reference rank of p.
+rank_distinct   For any levels and n, the reference ranks   ``a_reference_ordered``
+                of two distinct positions below n differ
+                in their low four bits, the width of
+                rank_of.
 ==============  ==========================================  =====================
 
-The lemmas are joined by hand. The three window sums of rank_suffix add up to
-the sum of the histogram over the levels above b, so with rank_histogram each
-level starts at the number of positions with a higher level. rank_place then
-gives the rank registered for p as that start plus the earlier positions of
-its level, and rank_bank carries it to rank_of[p]. rank_of[p] is therefore the
-reference rank of rank_order, which is below n, distinct for distinct
-positions and in the required order. A one-to-one map of the n positions into
-0 to n - 1 is a permutation, and rank_perm makes perm its inverse. The
-assumption of rank_perm follows from the other tasks, none of which assumes
-it. The solver does not check these sums. ``a_suffix`` and
-``a_reference_ranks`` check their results in every simulation instead.
+The last three tasks join the lemmas (``rank_joins.sv``). Like rank_order
+they have no state and no RTL, and they restate the sums of the lemmas that
+they join term for term.
+
+hdo_rank forms an exclusive suffix sum. Its first doubling level adds the
+bins b + 1 and b + 2 rather than b and b + 1, so after the prefix steps bin b
+holds the count of the levels above b. rank_histogram gives the histogram and
+rank_suffix each window against the bins of the step before, and
+rank_windows shows that the three windows in turn give the sum of the
+histogram over bins b + 1 to 31. rank_place gives the rank registered for p
+as that sum at the level L of p, plus the positions of L in the earlier
+groups, plus the earlier positions of L in the group of p, and rank_bank
+carries it to rank_of[p].
+
+One step is still argued by hand: the histogram summed over the levels above
+L equals the number of positions below n at a level above L, which exchanges
+a sum over bins for a sum over positions. With it, rank_reference makes
+rank_of[p] the reference rank of rank_order in four bits. rank_order places
+that rank below n and in the required order, and rank_distinct gives
+distinct ranks to distinct positions, which is the assumption of rank_perm.
+A one-to-one map of the n positions into 0 to n - 1 is a permutation, and
+rank_perm makes perm its inverse. The remaining links only give a free bin
+or position a value or replace a term by an equal one. ``a_reference_ranks``
+checks the ranks, and with them the exchanged sum, in every simulation.
+
+The exchange of sums gave no verdict as one stateless task over all 32 bins
+(z3, Bitwuzla and Yices, 3 to 6 minutes each), as a scan that adds one
+position a step (bounded on z3 and Bitwuzla for 5 minutes, by induction on z3
+for 2.5 to 6.5 minutes), as the step between neighbouring bins (Bitwuzla,
+2.5 minutes), or for bin 0 alone or one free bin (Bitwuzla, 3 minutes).
+rank_windows runs on z3, which proves it at once, because Bitwuzla gave no
+verdict on it in 10 minutes.
 
 Whole-job checks of lengths 5 to 16 gave no verdict, either as bounded checks
 per length (lengths 8 and 16 on the SMT engine for 45 minutes) or as

@@ -12,6 +12,11 @@
 # step 15), and bank and perm to depth 17 (token out, step 16). The order
 # lemma (rank_order.sv) has no state, so one induction step proves it for
 # every input.
+#
+# The joins windows, reference and distinct (rank_joins.sv) have no state
+# or RTL either. They check the sums that link the lemmas, on free bins or
+# free levels. windows runs on z3 because Bitwuzla gave no verdict on it in
+# 10 minutes.
 
 [tasks]
 n01
@@ -24,6 +29,9 @@ place
 bank
 perm
 order
+windows
+reference
+distinct
 
 [options]
 n01: mode bmc
@@ -46,6 +54,12 @@ perm: mode bmc
 perm: depth 17
 order: mode prove
 order: depth 1
+windows: mode prove
+windows: depth 1
+reference: mode prove
+reference: depth 1
+distinct: mode prove
+distinct: depth 1
 
 [engines]
 n01: btor btormc
@@ -58,6 +72,9 @@ place: smtbmc bitwuzla
 bank: smtbmc bitwuzla
 perm: smtbmc bitwuzla
 order: smtbmc bitwuzla
+windows: smtbmc z3
+reference: smtbmc bitwuzla
+distinct: smtbmc bitwuzla
 
 [script]
 n01: read_slang -G JOB_N=1 hdo_pkg.sv hdo_rank.sv rank_formal.sv --top rank_formal
@@ -80,6 +97,12 @@ bank: prep -top rank_lemmas
 perm: prep -top rank_lemmas
 order: read_slang rank_order.sv --top rank_order
 order: prep -top rank_order
+windows: read_slang -G JOIN="windows" rank_joins.sv --top rank_joins
+reference: read_slang -G JOIN="reference" rank_joins.sv --top rank_joins
+distinct: read_slang -G JOIN="distinct" rank_joins.sv --top rank_joins
+windows: prep -top rank_joins
+reference: prep -top rank_joins
+distinct: prep -top rank_joins
 
 [files]
 ../../rtl/hdo_pkg.sv
@@ -87,3 +110,4 @@ order: prep -top rank_order
 rank_formal.sv
 rank_lemmas.sv
 rank_order.sv
+rank_joins.sv

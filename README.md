@@ -114,7 +114,7 @@ the slow (WC) and fast (BC) corners.
 | Line and branch coverage | ≥ 90 % | 100.0 % of lines, 100.0 % of branches, 23 points excluded with reasons | make coverage |
 | Cover points hit | All | 22 of 22 | make coverage |
 | Mutants | 30 drawn, at most 2 waived | 28 killed, 1 proved equivalent, 1 waived (30 rows) | make mutants |
-| Proofs at NMAX = 16, KMAX = 8 | Ranking, reduction, job flow | Reduction and job flow unbounded; ranking in six parts for job lengths 1 to 16 and MAG_BITS 3 to 5, bounded over one whole job (the order part unbounded), with the parts joined by hand | make formal |
+| Proofs at NMAX = 16, KMAX = 8 | Ranking, reduction, job flow | Reduction and job flow unbounded; ranking in six parts for job lengths 1 to 16 and MAG_BITS 3 to 5, bounded over one whole job, and three joins of their sums (order part and joins unbounded), with one exchange of sums argued by hand | make formal |
 
 The layout run stands for the whole block at full size, with no reduced
 configuration. It was made on the release RTL before a comment in hdo_rank.sv
@@ -163,7 +163,7 @@ of them is a data corruption or a hang.
 
 | Issue | Reason |
 |---|---|
-| The ranking proof for lengths 5 to 16 rests on lemmas whose sums are joined by hand, not by the solver | Whole-job checks of these lengths gave no verdict in 45 minutes. The joined results are checked in every simulation by the ranking checker (a_suffix, a_reference_ranks) |
+| The ranking proof for lengths 5 to 16 rests on one step argued by hand, not by the solver: the histogram summed over the levels above a level L equals the number of positions at a level above L | No solver gave a verdict on this exchange of sums in the forms tried (Hondo-OSD verification, section 6.2), and whole-job checks of these lengths gave none in 45 minutes. The ranking checker (a_reference_ranks) checks the ranks in every simulation |
 | Synthesis meets by the layout estimate with no margin (0.0 ps, codeword rebuild of the stop unit), and hdo_cand, hdo_metric and hdo_ingest alone by 2.0 ps | The routed block meets with +164.8 ps at WC |
 | Hold slack at BC is +12.8 ps, and BC times the RAM macros with their single Liberty corner | The platform gives the macros one timing corner only |
 | DRC is the router's count only | No separate DRC or LVS deck was run on the GDS |
