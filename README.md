@@ -65,7 +65,10 @@ make -k lint test elab coverage mutants formal
 ```
 
 CI passes `JOBS=4` on a machine of eight cores or more and keeps the default of
-two jobs elsewhere. Every target covers both blocks.
+two jobs elsewhere. Every target covers both blocks. On a clean clone with four
+jobs on an eight-core machine that other runs shared, it took 38 minutes. The
+three joins of the ranking proof, added after that run, took about 1 minute
+alone.
 
 A release also passes `make pnr`, which runs outside CI. For each block it
 synthesizes the whole block, lays it out at full size with its RAM macros by
