@@ -1589,6 +1589,475 @@ def directed_reset_write():
     return case
 
 
+# -----------------------------------------------------------------------------
+# Specification audit
+# -----------------------------------------------------------------------------
+def long_frame(case, code, slot, lim=64):
+    """A random256 frame abandoned at LIM 64, so its search takes 3,126 heads."""
+    mag = distinct_mag(code, case.rng)
+    soft = ranked_frame(code, case.rng, mag, [200, 220, 240, 256])
+    expect_guess(job_result(case, slot, soft, lim), found=False)
+    return soft
+
+
+def directed_high_bits():
+    case = Case("directed_high_bits", "column bits at or above r stored, read back and never decoded", seed=701)
+    golay = code_set.golay24()
+    parity = code_set.parity16()
+    odd = code_set.random_code(130, 17, 702)
+    rng = case.rng
+
+    def junk_columns(code):
+        upper = MASK32 ^ ((1 << code.r) - 1)
+        return [column | (int(rng.integers(0, 1 << 32)) & upper) for column in code.columns]
+
+    case.load_slot(0, golay, columns=junk_columns(golay))
+    case.load_slot(1, parity, columns=junk_columns(parity))
+    case.comment("APB reads return all 32 bits")
+    for slot, position in ((0, 0), (0, 23), (1, 7), (1, 15)):
+        case.memory_read(slot, position)
+    for soft in sweep(golay, (2, 4), 16, 701):
+        case.send(soft, 0, 64)
+    for soft in sweep(parity, (1, 3), 8, 702):
+        case.send(soft, 1, 64)
+    for ranks in ([], [1], [3], [16]):
+        case.send(ranked_frame(parity, rng, distinct_mag(parity, rng), ranks), 1, 20,
+                  note=f"parity16, error at ranks {ranks}")
+    case.sync()
+    case.comment("slot 1 reloaded with n = 130, r = 17 and upper bits set")
+    case.load_slot(1, odd, columns=junk_columns(odd))
+    for soft in sweep(odd, (4, 5), 16, 703):
+        case.send(soft, 1, 48)
+    case.sync()
+    case.read(blk.ERRORS)
+    return case
+
+
+def directed_capture():
+    case = Case("directed_capture", "SAT_LIMIT, ENABLE, geometry and columns changed while jobs are in flight",
+                seed=711)
+    case.plusargs = ["+src_gap=0", "+sink_stall=0"]
+    wide = code_set.random256()
+    golay = code_set.golay24()
+    case.load_slot(0, wide)
+    case.load_slot(1, golay)
+    rng = case.rng
+
+    def saturate(soft, count):
+        soft = soft.copy()
+        for position in rng.choice(len(soft), size=count, replace=False):
+            soft[position] = 31 if soft[position] >= 0 else -31
+        return soft
+
+    for round_index in range(2):
+        sat_limit = 511 if round_index == 0 else 0
+        case.comment(f"SAT_LIMIT {sat_limit} at admission, changed while the jobs are in flight")
+        case.set_sat_limit(sat_limit)
+        soft = saturate(long_frame(case, wide, 0), 5)
+        result = case.send(soft, 0, 64, note="abandoned random256 job with five saturated symbols")
+        case.sent()
+        golay_soft = saturate(sweep(golay, (5,), 1, 712 + round_index)[0], 3)
+        case.send(golay_soft, 1, 64, note="golay24 job behind it, three saturated symbols")
+        case.sent()
+        case.comment("the golay24 job is admitted: its geometry and SAT_LIMIT change at once")
+        case.set_sat_limit(511 - sat_limit)
+        case.write(blk.SLOT_CTRL[1], 0)
+        case.write(blk.SLOT_GEOM[1], blk.geom_word(16, 5))
+        case.read(blk.SLOT_GEOM[1])
+        case.wait(150)
+        case.comment("both gathers are over: JOBS = 2, no gather pending")
+        case.expect_register(blk.STATUS, 0x2, 0x1F)
+        case.comment("slot 0 disabled, reshaped and two of its columns rewritten under the searching job")
+        case.write(blk.SLOT_CTRL[0], 0)
+        case.write(blk.SLOT_GEOM[0], blk.geom_word(24, 12))
+        case.memory_write(0, 3, 0x0BADF00D)
+        case.memory_write(0, 200, 0x12345678)
+        case.memory_read(0, 200)
+        case.sync()
+        if result is None or result.outcome != (blk.OUTCOME_ABANDONED if sat_limit else blk.OUTCOME_SATURATED):
+            raise RuntimeError("capture frame does not give the intended outcome")
+        case.comment("restore both slots")
+        case.load_slot(0, wide)
+        case.load_slot(1, golay)
+        for soft in sweep(wide, (6,), 2, 715 + round_index):
+            case.send(saturate(soft, 3), 0, 64)
+        case.send(saturate(sweep(golay, (5,), 1, 717 + round_index)[0], 3), 1, 64)
+        case.sync()
+    case.read(blk.CONFIG)
+    return case
+
+
+def directed_gather_pending():
+    case = Case("directed_gather_pending", "a column write refused while a gather of its slot is pending",
+                seed=721)
+    case.plusargs = ["+src_gap=0", "+sink_stall=0"]
+    case.notes.append("Each write follows the last beat of an n = 256 frame by about ten cycles, inside the "
+                      "gather of its 32 rows.")
+    wide = code_set.random256()
+    golay = code_set.golay24()
+    case.load_slot(0, wide)
+    case.load_slot(1, golay)
+    frames = iter(sweep(wide, (6,), 12, 721))
+    for index, position in enumerate((3, 131, 255)):
+        case.comment(f"slot 0 column {position}: write refused, slot 1 column {5 + index} written meanwhile")
+        case.write(blk.MEM_ADDR, position)
+        case.write(blk.MEM_DATA, 0x5A5A0000 | position)
+        case.write(blk.SLOT_CTRL[1], 0)
+        case.send(next(frames), 0, 64)
+        case.sent()
+        case.write(blk.SLOT_CTRL[0], 0)
+        case.expect_register(blk.STATUS, 0x8, 0x8)
+        # The model has no gather timing, so the refused write is written here
+        case.lines.append(f"WE {blk.MEM_CMD:03x} {blk.CMD_WRITE:08x}")
+        case.memory_read(0, position)
+        case.memory_write(1, 5 + index, 0xC0DE0000 | index)
+        case.memory_read(1, 5 + index)
+        case.sync()
+        case.read(blk.STATUS, 0x18)
+        case.memory_read(0, position)
+        case.memory_write(1, 5 + index, golay.columns[5 + index])
+        case.write(blk.SLOT_CTRL[0], 1)
+        case.write(blk.SLOT_CTRL[1], 1)
+        case.send(next(frames), 0, 64)
+        case.send(sweep(golay, (4,), 1, 722 + index)[0], 1, 64)
+        case.sync()
+    ecc_registers(case)
+    return case
+
+
+def directed_discard_sof():
+    case = Case("directed_discard_sof", "start of frame ending the discard after a missing TLAST and after an "
+                "abort", seed=731)
+    golay = code_set.golay24()
+    wide = code_set.random256()
+    case.load_slot(0, golay)
+    case.load_slot(1, wide)
+    frames = iter(sweep(golay, (4,), 20, 731))
+    wide_frames = iter(sweep(wide, (6,), 6, 732))
+
+    def counters():
+        case.sync()
+        for addr in (blk.JOBS_ADMITTED, blk.RESULTS, blk.ERRORS, blk.BEATS_DISCARDED):
+            case.read(addr)
+
+    case.send(next(frames), 0, 64)
+    case.comment("no TLAST on the last beat, two more beats without TLAST, then a start of frame")
+    beats = case.frame_beats(next(frames), 0, 64)
+    beats[2][1] = 0
+    case.queue(beats + [[0x4444, 0, 0], [0x5555, 0, 0]] + case.frame_beats(next(frames), 0, 64))
+    counters()
+    case.comment("the same on an n = 256 frame, with one more beat")
+    beats = case.frame_beats(next(wide_frames), 1, 64)
+    beats[31][1] = 0
+    case.queue(beats + [[0x6666, 0, 0]] + case.frame_beats(next(frames), 0, 64))
+    counters()
+    case.comment("frame cut by an abort, five of its beats, then a start of frame without TLAST between")
+    beats = case.frame_beats(next(wide_frames), 1, 64)
+    case.queue(beats[:10])
+    case.sent()
+    case.wait(10)
+    case.abort(len(case.block.results))
+    case.queue(beats[10:15] + case.frame_beats(next(frames), 0, 64))
+    counters()
+    case.read(blk.IRQ_STATUS)
+    case.send(next(wide_frames), 1, 64)
+    case.send(next(frames), 0, 64)
+    counters()
+    return case
+
+
+def directed_cause_priority():
+    case = Case("directed_cause_priority", "frame length errors on a slot with an uncorrectable column in its "
+                "last row", seed=741)
+    wide = code_set.random256()
+    golay = code_set.golay24()
+    case.load_slot(0, wide)
+    case.load_slot(1, golay)
+    frames = iter(sweep(wide, (6,), 12, 741))
+
+    def registers():
+        case.sync()
+        for addr in (blk.ECC_LOG, blk.ECC_UNCORRECTABLE, blk.ERRORS, blk.RESULTS, blk.BEATS_DISCARDED):
+            case.read(addr)
+
+    case.comment("slot 0 column 250, row 31: two bits")
+    case.flip_column(0, 250, 6)
+    case.flip_column(0, 250, 29)
+    case.comment("TLAST on beat 0: length error, and the gather still reaches row 31")
+    beats = case.frame_beats(next(frames), 0, 64)
+    beats[0][1] = 1
+    case.queue(beats[:1])
+    registers()
+    case.write(blk.ECC_LOG, blk.ECC_LOG_VALID)
+    case.comment("TLAST on beat 5")
+    beats = case.frame_beats(next(frames), 0, 64)
+    beats[5][1] = 1
+    case.queue(beats[:6])
+    registers()
+    case.comment("no TLAST on beat 31, discarded through the next TLAST")
+    beats = case.frame_beats(next(frames), 0, 64)
+    beats[31][1] = 0
+    case.queue(beats + [[0x7777, 1, 0]])
+    registers()
+    case.comment("start of frame on beat 3: length error, then a whole frame with a code-memory error")
+    beats = case.frame_beats(next(frames), 0, 64)
+    case.queue(beats[:3] + case.frame_beats(next(frames), 0, 64))
+    registers()
+    case.comment("a golay24 job decodes meanwhile")
+    case.send(sweep(golay, (4,), 1, 742)[0], 1, 64)
+    case.sync()
+    case.comment("repair column 250")
+    case.write(blk.SLOT_CTRL[0], 0)
+    case.read(blk.STATUS, 0x8)
+    case.memory_write(0, 250, wide.columns[250])
+    case.write(blk.SLOT_CTRL[0], 1)
+    case.write(blk.ECC_LOG, blk.ECC_LOG_VALID)
+    case.comment("a failed job is not searched: a frame abandoned at LIM 127 without its TLAST")
+    mag = distinct_mag(wide, case.rng)
+    soft = ranked_frame(wide, case.rng, mag, [250, 251, 252, 253])
+    beats = case.frame_beats(soft, 0, 127)
+    beats[31][1] = 0
+    case.queue(beats + [[0x8888, 1, 0]])
+    case.send(next(frames), 0, 64, note="a job behind it")
+    registers()
+    return case
+
+
+def directed_ecc_triple():
+    case = Case("directed_ecc_triple", "three- and four-bit column errors that the SECDED code misreads",
+                seed=751)
+    golay = code_set.golay24()
+    wide = code_set.random256()
+    case.load_slot(0, golay)
+    case.load_slot(1, wide)
+    case.write(blk.IRQ_ENABLE, blk.IRQ_ECC_CORRECTED | blk.IRQ_ECC_UNCORRECTABLE)
+    frames = [iter(sweep(golay, (2, 3), 40, 751)), iter(sweep(wide, (5,), 12, 752))]
+    patterns = (
+        (0, 6, (31, 11, 0), "data h 38, 17, 3: p = 1, s = 52 names no bit, uncorrectable"),
+        (0, 9, (31, 36, 35), "data h 38, check bits 4 and 3: s = 62, uncorrectable"),
+        (0, 14, (0, 1, 2), "data h 3, 5, 6: s = 0, p = 1, read as an overall-bit error"),
+        (0, 17, (0, 1, 4), "data h 3, 5, 9: s = 15, data bit 10 flipped as well"),
+        (0, 21, (0, 1, 33), "data h 3, 5 and check bit 1: s = 4, read as a check-bit error"),
+        (0, 2, (0, 1, 2, 38), "data h 3, 5, 6 and the overall bit: clean read of wrong data"),
+        (1, 77, (31, 11, 0), "slot 1 column 77: s = 52, uncorrectable"),
+        (1, 250, (0, 1, 4), "slot 1 column 250: s = 15, data bit 10 flipped as well"),
+    )
+    for slot, position, bits, note in patterns:
+        case.comment(f"slot {slot} column {position}, {note}")
+        stored = case.block.memory.stored(slot, position)
+        for bit in bits:
+            stored ^= 1 << bit
+        read = blk.COLUMN.decode(stored)
+        for bit in bits:
+            case.flip_column(slot, position, bit)
+        for _ in range(2):
+            case.send(next(frames[slot]), slot, 64)
+        case.sync()
+        ecc_registers(case)
+        case.memory_read(slot, position, check_data=not read.uncorrectable)
+        ecc_registers(case)
+        for bit in bits:
+            case.flip_column(slot, position, bit)
+        clear_ecc(case)
+    case.read(blk.ERRORS)
+    return case
+
+
+def directed_ecc_uncorrectable_saturate():
+    case = Case("directed_ecc_uncorrectable_saturate", "ECC_UNCORRECTABLE saturating at 0xFFFF over 257 jobs",
+                seed=761)
+    case.plusargs = ["+src_gap=0", "+sink_stall=0"]
+    wide = code_set.random256()
+    case.load_slot(0, wide)
+    frames = iter(sweep(wide, (7,), 258, 761))
+    case.comment("two bits of every column, so each job gives 256 uncorrectable events")
+    for position in range(wide.n):
+        case.flip_column(0, position, position % 39)
+        case.flip_column(0, position, (position + 17) % 39)
+    for _ in range(257):
+        case.send(next(frames), 0, 64)
+    case.sync()
+    for addr in (blk.ECC_UNCORRECTABLE, blk.ECC_CORRECTED, blk.ECC_LOG, blk.ERRORS, blk.RESULTS):
+        case.read(addr)
+    case.write(blk.ECC_UNCORRECTABLE, 0)
+    case.read(blk.ECC_UNCORRECTABLE)
+    case.send(next(frames), 0, 64)
+    case.sync()
+    case.read(blk.ECC_UNCORRECTABLE)
+    return case
+
+
+def directed_register_access():
+    case = Case("directed_register_access", "unmapped writes, PADDR[1:0] on writes, write-only reads and "
+                "strobed CONTROL", seed=771)
+    case.plusargs = ["+src_gap=0", "+sink_stall=0"]
+    wide = code_set.random256()
+    registers = (blk.ID, blk.CONTROL, blk.STATUS, blk.CONFIG, *blk.SLOT_CTRL, *blk.SLOT_GEOM, blk.MEM_ADDR,
+                 blk.MEM_CMD, blk.MEM_STATUS, blk.MEM_DATA, blk.ECC_LOG, blk.ECC_CORRECTED,
+                 blk.ECC_UNCORRECTABLE, blk.JOBS_ADMITTED, blk.RESULTS, blk.ERRORS, blk.BEATS_DISCARDED,
+                 blk.IRQ_STATUS, blk.IRQ_ENABLE)
+    case.comment("writes of all ones to every unmapped word up to 0x0FC change no register")
+    for addr in range(0, 0x100, 4):
+        if addr not in blk.MAPPED:
+            case.write(addr, MASK32)
+    for addr in registers:
+        case.read(addr)
+
+    def unaligned(addr, offset, data):
+        case.lines.append(f"W {addr + offset:03x} {data:08x}")
+        if case.block.write(addr, data):
+            raise ValueError(f"write to {addr:03x} would get PSLVERR")
+
+    case.comment("PADDR[1:0] ignored on writes and reads")
+    unaligned(blk.CONFIG, 3, 0x00012300)
+    case.read(blk.CONFIG)
+    unaligned(blk.IRQ_ENABLE, 1, 0x15)
+    case.read(blk.IRQ_ENABLE)
+    unaligned(blk.MEM_DATA, 2, 0xCAFEF00D)
+    case.lines.append(f"R {blk.MEM_DATA + 1:03x} cafef00d ffffffff")
+    case.write(blk.CONFIG, blk.CONFIG_RESET)
+    case.write(blk.IRQ_ENABLE, 0)
+
+    case.comment("byte strobes of IRQ_ENABLE, MEM_ADDR and SLOT_CTRL")
+    case.write(blk.IRQ_ENABLE, 0x1F, 0x2)
+    case.read(blk.IRQ_ENABLE)
+    case.write(blk.MEM_ADDR, 0x000100FF, 0x4)
+    case.read(blk.MEM_ADDR)
+    case.write(blk.MEM_ADDR, 0x000100FF, 0x1)
+    case.read(blk.MEM_ADDR)
+    case.write(blk.SLOT_CTRL[1], 0x1, 0xE)
+    case.read(blk.SLOT_CTRL[1])
+
+    case.load_slot(0, wide)
+    case.comment("write-only registers read as zero after writes")
+    case.memory_read(0, 9)
+    case.read(blk.MEM_CMD)
+    case.write(blk.CONTROL, 1)
+    case.wait(4)
+    case.read(blk.CONTROL)
+    case.read(blk.IRQ_STATUS)
+    case.write(blk.IRQ_STATUS, blk.IRQ_MASK)
+
+    case.comment("CONTROL.ABORT written without the strobe of byte 0 under a searching job")
+    case.send(long_frame(case, wide, 0), 0, 64)
+    case.sent()
+    case.wait(200)
+    case.write(blk.CONTROL, MASK32, 0xE)
+    case.wait(20)
+    case.expect_register(blk.STATUS, 0x1, 0x1F)
+    case.sync()
+    case.read(blk.IRQ_STATUS)
+    case.read(blk.ERRORS)
+    return case
+
+
+def directed_abort_bound():
+    case = Case("directed_abort_bound", "aborts complete within 11 cycles with the result stream ready, and "
+                "clear a pending gather", seed=781)
+    case.plusargs = ["+src_gap=0", "+sink_stall=0"]
+    case.notes.append("STATUS is read 10 to 12 cycles after the access cycle of the CONTROL write.")
+    wide = code_set.random256()
+    golay = code_set.golay24()
+    case.load_slot(0, golay)
+    case.load_slot(1, wide)
+    case.write(blk.IRQ_ENABLE, blk.IRQ_ABORT_DONE)
+    frames = [iter(sweep(golay, (4,), 20, 781)), iter(sweep(wide, (6,), 20, 782))]
+
+    def abort_and_check(first):
+        case.abort(first)
+        case.wait(9)
+        case.expect_register(blk.STATUS, 0x0, 0x1F)
+        case.read(blk.IRQ_STATUS)
+        case.irq()
+        case.write(blk.IRQ_STATUS, blk.IRQ_MASK)
+
+    def traffic():
+        case.send(next(frames[0]), 0, 64)
+        case.send(next(frames[1]), 1, 64)
+        case.sync()
+        for addr in (blk.STATUS, blk.ERRORS, blk.RESULTS, blk.JOBS_ADMITTED):
+            case.read(addr)
+
+    case.comment("nothing in flight: done one cycle after the write, read back in the next transfer")
+    case.abort(len(case.block.results))
+    case.read(blk.IRQ_STATUS)
+    case.expect_register(blk.STATUS, 0x0, 0x1F)
+    case.write(blk.IRQ_STATUS, blk.IRQ_MASK)
+
+    case.comment("one job searching")
+    first = len(case.block.results)
+    case.send(long_frame(case, wide, 1), 1, 64)
+    case.sent()
+    case.wait(200)
+    abort_and_check(first)
+    traffic()
+
+    case.comment("one job searching and one admitted behind it")
+    first = len(case.block.results)
+    case.send(long_frame(case, wide, 1), 1, 64)
+    case.sent()
+    case.send(next(frames[0]), 0, 64)
+    case.sent()
+    case.wait(60)
+    case.expect_register(blk.STATUS, 0x2, 0x1F)
+    abort_and_check(first)
+    traffic()
+
+    case.comment("abort in the gather of an n = 256 frame: SLOT1_GATHER cleared")
+    first = len(case.block.results)
+    case.send(next(frames[1]), 1, 64)
+    case.sent()
+    abort_and_check(first)
+    traffic()
+
+    case.comment("abort of a frame being received")
+    beats = case.frame_beats(next(frames[1]), 1, 64)
+    case.queue(beats[:12])
+    case.sent()
+    abort_and_check(len(case.block.results))
+    case.queue(beats[12:])
+    traffic()
+    case.read(blk.BEATS_DISCARDED)
+    return case
+
+
+def single_word_code(n, positions):
+    """(n, 1) code whose one nonzero word covers the given positions."""
+    generator = np.zeros((1, n), dtype=np.uint8)
+    generator[0, list(positions)] = 1
+    check = np.asarray(code_set.GF2(generator).null_space(), dtype=np.uint8)
+    return code_set.Code(f"word{n}", n, 1, check, generator)
+
+
+def directed_max_weight():
+    case = Case("directed_max_weight", "LW 127 at LIM 127 and HW 15 on (17, 1) codes", seed=791)
+    rng = case.rng
+    mag = rng.permutation(np.arange(2, 19))
+    order = reference.rank_order(mag)
+    # The nonzero word covers ranks 16 and 17, so the sent ranks match first
+    # unless a lighter set differs from them there alone.
+    top = single_word_code(17, [int(order[15]), int(order[16])])
+    # The nonzero word covers ranks 1 to 8, as in directed_nine_parts
+    low = single_word_code(17, [int(order[j]) for j in range(8)])
+    case.load_slot(0, top)
+    case.load_slot(1, low)
+    every = list(range(9, 18))
+    for slot, code, ranks, lim, intended in (
+        (0, top, list(range(1, 16)), 127, dict(lw=120, ranks=list(range(1, 16)))),
+        (0, top, list(range(1, 16)), 120, dict(lw=120)),
+        (0, top, list(range(1, 16)), 119, dict(found=False)),
+        (1, low, every + [4, 6], 127, dict(lw=127, ranks=every + [4, 6])),
+        (1, low, every + [4, 6], 126, dict(found=False)),
+        (1, low, every + [1, 3, 6], 127, dict(lw=127, ranks=every + [1, 3, 6])),
+        (0, top, [17, 16, 15, 14, 13, 12, 11, 10, 2, 1], 127, dict(lw=78)),
+    ):
+        soft = ranked_frame(code, rng, mag, ranks)
+        result = expect_guess(job_result(case, slot, soft, lim), **intended)
+        case.send(soft, slot, lim, note=f"ranks {ranks}, LIM {lim}, LW {result.lw} HW {result.hw}")
+    case.sync()
+    return case
+
+
 CASES = {
     "rate_random256": rate,
     "worst_random256": worst,
@@ -1620,6 +2089,16 @@ CASES = {
     "directed_interrupt": directed_interrupt,
     "directed_reset": directed_reset,
     "directed_reset_write": directed_reset_write,
+    "directed_high_bits": directed_high_bits,
+    "directed_capture": directed_capture,
+    "directed_gather_pending": directed_gather_pending,
+    "directed_discard_sof": directed_discard_sof,
+    "directed_cause_priority": directed_cause_priority,
+    "directed_ecc_triple": directed_ecc_triple,
+    "directed_ecc_uncorrectable_saturate": directed_ecc_uncorrectable_saturate,
+    "directed_register_access": directed_register_access,
+    "directed_abort_bound": directed_abort_bound,
+    "directed_max_weight": directed_max_weight,
 }
 
 
