@@ -37,6 +37,8 @@ def write_reference(args, inputs):
         command += ["--lib", lib]
     for define in args.define:
         command += ["-D", define]
+    for module in args.blackbox:
+        command += ["--blackbox", module]
     command += ["-f", args.file_list]
     rc = run_logged(command, os.path.join(args.dir, "ref.log"))
     if rc != 0:
@@ -55,10 +57,36 @@ def write_reference(args, inputs):
     return kinds
 
 
+def copy_without_modules(source, target, modules):
+    """A module that the reference holds as a black box leaves the netlist too."""
+    found = set()
+    skipping = False
+    with open(source) as reader, open(target, "w") as writer:
+        for line in reader:
+            if not skipping and line.startswith("module "):
+                name = line[len("module "):].split("(")[0].split()[0]
+                if name in modules:
+                    found.add(name)
+                    skipping = True
+            if not skipping:
+                writer.write(line)
+            elif line.strip() == "endmodule":
+                skipping = False
+    missing = sorted(set(modules) - found)
+    if missing:
+        raise RunError(f"modules to box not found in the netlist: {', '.join(missing)}")
+
+
 def stage_inputs(args, inputs):
     """The checker takes no link and no input in its own folder."""
     netlist = os.path.join(inputs, "netlist.v")
-    shutil.copyfile(args.netlist, netlist)
+    if args.blackbox:
+        copy_without_modules(args.netlist, netlist, args.blackbox)
+    else:
+        shutil.copyfile(args.netlist, netlist)
+    if args.golden_netlist:
+        shutil.copyfile(args.golden_netlist, os.path.join(inputs, "golden.v"))
+        return netlist, None
     hints = os.path.join(inputs, "stages")
     try:
         shutil.copytree(args.hints, hints, copy_function=os.link)
@@ -73,19 +101,34 @@ def quoted(items):
 
 
 def write_job(args, work):
-    boxes = "inputs/ref.v.boxes"
-    lines = [
-        f"input_paths:",
-        f"  - ['inputs/ref.v', '{boxes}']",
-        f"  - ['inputs/netlist.v', '{boxes}']",
-        f"verilog_design1_top: '{args.top}'",
-        f"verilog_design2_top: '{args.top}'",
-        f"liberty_files: {quoted(os.path.abspath(lib) for lib in args.lib)}",
-        f"mode: replace",
-        f"golden_x: free",
-        f"coarse_cells: true",
-        f"clock: {quoted(args.clock)}",
-        f"hints: ['inputs/stages']",
+    if args.golden_netlist:
+        # Two netlists of the same cells, register by register
+        lines = [
+            f"input_paths:",
+            f"  - ['inputs/golden.v']",
+            f"  - ['inputs/netlist.v']",
+            f"verilog_design1_top: '{args.top}'",
+            f"verilog_design2_top: '{args.top}'",
+            f"liberty_files: {quoted(os.path.abspath(lib) for lib in args.lib)}",
+            f"mode: strict",
+            f"clock: {quoted(args.clock)}",
+        ]
+    else:
+        boxes = "inputs/ref.v.boxes"
+        lines = [
+            f"input_paths:",
+            f"  - ['inputs/ref.v', '{boxes}']",
+            f"  - ['inputs/netlist.v', '{boxes}']",
+            f"verilog_design1_top: '{args.top}'",
+            f"verilog_design2_top: '{args.top}'",
+            f"liberty_files: {quoted(os.path.abspath(lib) for lib in args.lib)}",
+            f"mode: replace",
+            f"golden_x: free",
+            f"coarse_cells: true",
+            f"clock: {quoted(args.clock)}",
+            f"hints: ['inputs/stages']",
+        ]
+    lines += [
         f"report_json: 'report.json'",
         f"log_file: 'eqcheck.log'",
         f"threads: {args.threads}",
@@ -93,7 +136,7 @@ def write_job(args, work):
     ]
     if args.control_rule == "off":
         lines.append("control_rule: off")
-    if args.reset:
+    if args.reset and not args.golden_netlist:
         pairs = ", ".join(item.replace("=", ": ", 1) for item in args.reset)
         lines.append(f"reset: {{{pairs}}}")
         lines.append(f"reset_cycles: {args.reset_cycles}")
@@ -119,11 +162,13 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dir", required=True)
     parser.add_argument("--top", required=True)
-    parser.add_argument("--file-list", required=True)
+    parser.add_argument("--file-list")
     parser.add_argument("--define", action="append", default=[])
     parser.add_argument("--lib", action="append", default=[])
     parser.add_argument("--netlist", required=True)
-    parser.add_argument("--hints", required=True)
+    parser.add_argument("--hints")
+    parser.add_argument("--golden-netlist", help="prove the netlist against this one")
+    parser.add_argument("--blackbox", action="append", default=[], help="module proved apart")
     parser.add_argument("--clock", action="append", default=[])
     parser.add_argument("--ignore-cell", action="append", default=[])
     parser.add_argument("--control-rule", choices=["on", "off"], default="on")
@@ -131,16 +176,21 @@ def main():
     parser.add_argument("--reset-cycles", type=int, default=4)
     parser.add_argument("--max-size", type=int)
     parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--label", help="name of the proof on its verdict line")
     parser.add_argument("--threads", type=int, default=2)
     args = parser.parse_args()
 
     work = os.path.realpath(args.dir)
     inputs = os.path.join(work, "inputs")
     os.makedirs(inputs, exist_ok=True)
-    name = f"equiv {args.top}"
+    name = args.label or f"equiv {args.top}"
+
+    if not args.golden_netlist and not (args.hints and args.file_list):
+        print(f"{name}: FAIL: a proof against the RTL needs --file-list and --hints")
+        return 1
 
     try:
-        kinds = write_reference(args, inputs)
+        kinds = {} if args.golden_netlist else write_reference(args, inputs)
         stage_inputs(args, inputs)
         job = write_job(args, work)
         rc = run_logged(
@@ -160,7 +210,10 @@ def main():
     compared = report.get("comparison", {}).get("compare_points_compared")
     wall = report.get("resources", {}).get("wall_s")
     print(f"netlist      {args.netlist}")
-    print(f"findings     {', '.join(f'{kind} {len(kinds[kind])}' for kind in sorted(kinds))}")
+    if args.golden_netlist:
+        print(f"against      {args.golden_netlist}")
+    if kinds:
+        print(f"findings     {', '.join(f'{kind} {len(kinds[kind])}' for kind in sorted(kinds))}")
     print(f"claim        {report.get('claim')}")
     print(f"compared     {compared} points in {wall or 0:.0f} s")
 

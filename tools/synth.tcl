@@ -73,6 +73,10 @@ read_rtl {*}$read_args {*}[read_file_list $file_list]
 if {$reset ne "none"} {
   set_reset_inputs $reset
 }
+# Units kept apart are built in place, with the ports of the text
+if {[info exists env(HDO_SYN_KEEP)] && $env(HDO_SYN_KEEP) ne ""} {
+  set_keep_hierarchy -in_place {*}$env(HDO_SYN_KEEP)
+}
 set_design_rules -same_polarity
 read_sdc $sdc
 

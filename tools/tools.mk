@@ -63,13 +63,23 @@ layout_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # the stages of its synthesis. Only a proof passes. The control rule is off
 # because the checker finds no partner for the reset synchronizer's last flop
 # and gives no answer with it on.
-#   $(call eq_run,DIR,TOP,FILELIST,DEFINES,LIBS,NETLIST,STAGES,IGNORED_CELLS,SECONDS)
+# Modules named in BOXED are black boxes on both sides, proved apart.
+#   $(call eq_run,DIR,TOP,FILELIST,DEFINES,LIBS,NETLIST,STAGES,IGNORED_CELLS,SECONDS,BOXED)
 eq_run = python3 tools/equiv_run.py --dir $(1) --top $(2) --file-list $(3) \
   $(addprefix --define ,$(4)) $(addprefix --lib ,$(5)) --netlist $(6) --hints $(7) \
   --clock clk --control-rule off $(addprefix --ignore-cell ,$(8)) --timeout $(9) \
-  --threads $(SYN_THREADS) $(EQ_OPTIONS_$(2))
+  $(addprefix --blackbox ,$(10)) --threads $(SYN_THREADS) $(EQ_OPTIONS_$(2)) \
+  --label "equiv $(2)$(if $(10), with $(strip $(10)) boxed)"
 
-# The flat reference of the ORBGRAND block is over the checker's default size
-# of 2^27, and without the reset the checker finds no relation between its
-# registers and gives no answer, so its proof starts after 4 cycles of reset.
-EQ_OPTIONS_hdo_grand_top := --max-size 1073741824 --reset rst_n=0 --reset-cycles 4
+# Proof of a netlist against another of the same cells, register by register
+#   $(call eq_net_run,DIR,TOP,LIBS,GOLDEN_NETLIST,NETLIST,IGNORED_CELLS,SECONDS,LABEL)
+eq_net_run = python3 tools/equiv_run.py --dir $(1) --top $(2) $(addprefix --lib ,$(3)) \
+  --golden-netlist $(4) --netlist $(5) --clock clk --control-rule off \
+  $(addprefix --ignore-cell ,$(6)) --timeout $(7) --threads $(SYN_THREADS) --label "$(8)"
+
+# Without the reset the checker finds no relation between the registers of the
+# ORBGRAND block and gives no answer, so its proofs start after 4 cycles of
+# reset. The reference of the search enumerator, whose constant tables are
+# read at many places, is over the checker's default size of 2^27.
+EQ_OPTIONS_hdo_grand_top             := --reset rst_n=0 --reset-cycles 4
+EQ_OPTIONS_hdo_grand_search_enum     := --max-size 1073741824 --reset rst_n=0 --reset-cycles 4
