@@ -395,6 +395,13 @@ SYN_DIR := $(BUILD)/synth/$(TOP)
 # run takes those of hdo_top
 SYN_TOP_SDC := $(or $(wildcard syn/$(TOP).sdc),$(SYN_SDC))
 
+# Units that synthesis keeps as modules of their own, each built in place with
+# the timing of the whole block. The equivalence proof takes them one at a
+# time, because the constant tables of the search enumerator make a reference
+# of the whole block too large for one proof.
+SYN_KEEP_hdo_grand_top := hdo_grand_search_enum
+SYN_KEEP := $(SYN_KEEP_$(TOP))
+
 synth:
 	@if [ -z "$${FLOW_HOME:-}" ]; then \
 	  echo "synth: FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; \
@@ -412,6 +419,7 @@ synth:
 	HDO_SYN_DEFINES="$(SYN_DEFINES)" \
 	HDO_SYN_RESET=$(SYN_RESET) \
 	HDO_SYN_THREADS=$(SYN_THREADS) \
+	HDO_SYN_KEEP="$(SYN_KEEP)" \
 	HDO_SYN_STAGES=$(SYN_DIR)/stages \
 	$(call syn_run,$(SYN_DIR)/record.json) > $(SYN_DIR)/synth.log 2>&1 || rc=$$?; \
 	$(SYN_SUMMARY) --dir $(SYN_DIR) --record $(SYN_DIR)/record.json --exit-code $$rc
@@ -476,11 +484,21 @@ pnr:
 # Netlist checks
 # -----------------------------------------------------------------------------
 # The proof takes the routed netlist of make layout, guided by the stages of
-# the synthesis it was laid out from. The tests take the synthesized netlist.
+# the synthesis it was laid out from. A block with units kept apart is proved
+# as a chain. Each kept unit is synthesized alone, with stages, and proved
+# against its RTL, and its netlist in the block is proved against that one,
+# register by register. The block with the kept units boxed is proved against
+# its RTL, and the routed netlist against the synthesized one, register by
+# register. The tests take the synthesized netlist.
 NETLIST_DIR      := $(BUILD)/synth/$(TOP)
 EQUIV_DIR        := $(BUILD)/equiv/$(TOP)
 EQUIV_NETLIST    ?= $(LAYOUT_DIR)/results/asap7/$(TOP)/base/6_final.v
 EQUIV_STAGES     ?= $(NETLIST_DIR)/stages
+EQUIV_SYNTH      ?= $(NETLIST_DIR)/$(TOP).v
+
+# Netlist of a unit synthesized alone for the proof
+unit_netlist_dir = $(EQUIV_DIR)/$(1)/synth/$(1)
+unit_netlist     = $(call unit_netlist_dir,$(1))/$(1).v
 EQUIV_TIMEOUT    ?= 3600
 GATE_DIR         := $(BUILD)/gate/$(TOP)
 GATE_NETLIST     ?= $(NETLIST_DIR)/$(TOP).v
@@ -507,8 +525,32 @@ equiv:
 	@for input in $(EQUIV_NETLIST) $(EQUIV_STAGES); do \
 	  if [ ! -e $$input ]; then echo "equiv: FAIL: $$input not found, run make synth and make layout first"; exit 1; fi; \
 	done
+ifeq ($(SYN_KEEP),)
 	@$(call eq_run,$(EQUIV_DIR),$(TOP),$(RTL_LIST),$(SYN_DEFINES),$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS), \
 	  $(EQUIV_NETLIST),$(EQUIV_STAGES),$(PHYSICAL_CELLS),$(EQUIV_TIMEOUT))
+else
+	@if [ ! -e $(EQUIV_SYNTH) ]; then echo "equiv: FAIL: $(EQUIV_SYNTH) not found, run make synth first"; exit 1; fi
+	@failed=0; \
+	$(foreach unit,$(SYN_KEEP), \
+	  mkdir -p $(EQUIV_DIR)/$(unit); \
+	  $(MAKE) --no-print-directory synth TOP=$(unit) BUILD=$(EQUIV_DIR)/$(unit) \
+	    > $(EQUIV_DIR)/$(unit)/synth.log 2>&1 \
+	    || echo "equiv $(unit): FAIL: synthesis of the unit alone, see $(EQUIV_DIR)/$(unit)/synth.log"; \
+	  $(call eq_run,$(EQUIV_DIR)/$(unit)/rtl,$(unit),$(RTL_LIST),$(SYN_DEFINES), \
+	    $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(call unit_netlist,$(unit)),$(call unit_netlist_dir,$(unit))/stages, \
+	    ,$(EQUIV_TIMEOUT)) || failed=1; \
+	  $(call eq_net_run,$(EQUIV_DIR)/$(unit)/in_block,$(unit),$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS), \
+	    $(call unit_netlist,$(unit)),$(EQUIV_SYNTH),,$(EQUIV_TIMEOUT),equiv $(unit) in the block against alone) \
+	    || failed=1;) \
+	$(call eq_run,$(EQUIV_DIR)/block,$(TOP),$(RTL_LIST),$(SYN_DEFINES),$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS), \
+	  $(EQUIV_SYNTH),$(EQUIV_STAGES),,$(EQUIV_TIMEOUT),$(SYN_KEEP)) || failed=1; \
+	$(call eq_net_run,$(EQUIV_DIR)/routed,$(TOP),$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS), \
+	  $(EQUIV_SYNTH),$(EQUIV_NETLIST),$(PHYSICAL_CELLS),$(EQUIV_TIMEOUT),equiv $(TOP) routed against synthesized) \
+	  || failed=1; \
+	if [ $$failed = 0 ]; then echo "equiv $(TOP): PASS (every part of the chain)"; \
+	else echo "equiv $(TOP): FAIL"; fi; \
+	exit $$failed
+endif
 
 # The reset test and one case, each ending in its own verdict line
 gate-test:
