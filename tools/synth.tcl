@@ -83,11 +83,15 @@ read_sdc $sdc
 # -----------------------------------------------------------------------------
 # Build and reports
 # -----------------------------------------------------------------------------
-if {$stages_dir eq ""} {
-  synthesize
-} else {
-  synthesize -stages $stages_dir
+# Effort of the build, when a block asks for more than the default
+set build_args {}
+if {[info exists env(HDO_SYN_EFFORT)] && $env(HDO_SYN_EFFORT) ne ""} {
+  lappend build_args -effort $env(HDO_SYN_EFFORT)
 }
+if {$stages_dir ne ""} {
+  lappend build_args -stages $stages_dir
+}
+synthesize {*}$build_args
 
 report_results > $out_dir/results.txt
 report_checks -path_count 4 > $out_dir/paths.txt

@@ -9,284 +9,23 @@ module tb_grand_gate;
   import tb_top_pkg::*;
   import tb_grand_pkg::*;
 
-  // ---------------------------------------------------------------------------
-  // Settings
-  // ---------------------------------------------------------------------------
-  localparam int HalfPeriod = 2;
-  localparam int ResetCycles = 8;
-
-  int unsigned                     seed = 1;
-  int unsigned                     src_gap = 20;
-  int unsigned                     sink_stall = 20;
-  int unsigned                     watchdog = 20000;
-  int unsigned                     drain = 1000;
+  `include "tb_grand_bench.svh"
 
   // ---------------------------------------------------------------------------
-  // Clock, reset and ports
+  // Scoring
   // ---------------------------------------------------------------------------
-  logic                            clk = 1'b0;
-  /* verilator lint_off SYNCASYNCNET */
-  logic                            rst_n;
-  /* verilator lint_on SYNCASYNCNET */
-
-  logic                            s_axis_tvalid;
-  logic                            s_axis_tready;
-  logic        [       BEAT_W-1:0] s_axis_tdata;
-  logic                            s_axis_tlast;
-  logic        [GRAND_TUSER_W-1:0] s_axis_tuser;
-
-  logic                            m_axis_tvalid;
-  logic                            m_axis_tready;
-  logic        [       BEAT_W-1:0] m_axis_tdata;
-  logic                            m_axis_tlast;
-
-  logic                            psel;
-  logic                            penable;
-  logic                            pwrite;
-  logic        [   APB_ADDR_W-1:0] paddr;
-  logic        [   APB_DATA_W-1:0] pwdata;
-  logic        [   APB_STRB_W-1:0] pstrb;
-  logic        [              2:0] pprot;
-  logic        [   APB_DATA_W-1:0] prdata;
-  logic                            pready;
-  logic                            pslverr;
-  logic                            irq;
-
-  initial forever #(HalfPeriod) clk = ~clk;
-
-  // ---------------------------------------------------------------------------
-  // Netlist and components
-  // ---------------------------------------------------------------------------
-  hdo_grand_top dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
-      .s_axis_tdata (s_axis_tdata),
-      .s_axis_tlast (s_axis_tlast),
-      .s_axis_tuser (s_axis_tuser),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tlast (m_axis_tlast),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .prdata       (prdata),
-      .pready       (pready),
-      .pslverr      (pslverr),
-      .irq          (irq)
-  );
-
-  logic source_idle;
-
-  tb_axis_source #(
-      .USER_W(GRAND_TUSER_W),
-      .BEAT_T(grand_beat_t)
-  ) u_source (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .seed       (seed),
-      .gap_percent(src_gap),
-      .tvalid     (s_axis_tvalid),
-      .tready     (s_axis_tready),
-      .tdata      (s_axis_tdata),
-      .tlast      (s_axis_tlast),
-      .tuser      (s_axis_tuser),
-      .idle       (source_idle)
-  );
-
-  logic          result_valid;
-  int unsigned   result_beats;
-  logic          result_last;
-  result_words_t result_words;
-  logic          result_beat_accepted;
-
-  tb_axis_sink #(
-      .RESULT_BEATS(GRAND_RESULT_BEATS)
-  ) u_sink (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .seed         (seed),
-      .stall_percent(sink_stall),
-      .tvalid       (m_axis_tvalid),
-      .tready       (m_axis_tready),
-      .tdata        (m_axis_tdata),
-      .tlast        (m_axis_tlast),
-      .result_valid (result_valid),
-      .result_beats (result_beats),
-      .result_last  (result_last),
-      .result_words (result_words),
-      .beat_accepted(result_beat_accepted)
-  );
-
-  logic apb_busy;
-  logic apb_done;
-
-  tb_apb_master u_apb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .psel   (psel),
-      .penable(penable),
-      .pwrite (pwrite),
-      .paddr  (paddr),
-      .pwdata (pwdata),
-      .pstrb  (pstrb),
-      .pprot  (pprot),
-      .prdata (prdata),
-      .pready (pready),
-      .pslverr(pslverr),
-      .busy   (apb_busy),
-      .done   (apb_done)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Scoring and watchdog
-  // ---------------------------------------------------------------------------
-  tb_grand_case       test_case;
-  tb_grand_scoreboard scoreboard;
-
-  int unsigned        sof_queued = 0;
-  int unsigned        sof_accepted = 0;
-  int unsigned        results_done = 0;
-  int unsigned        idle_cycles = 0;
-  bit                 waiting = 0;
-  bit                 ending = 0;
-
   always @(posedge clk) begin
-    string reason;
-    if (rst_n && s_axis_tvalid && s_axis_tready && s_axis_tuser[0]) sof_accepted++;
-
-    if (rst_n && result_valid && scoreboard != null) begin
-      reason = scoreboard.check(result_beats, result_last, result_words);
-      if (reason != "") fail(reason);
-      results_done++;
-    end
-
-    if (s_axis_tvalid && s_axis_tready || result_beat_accepted || apb_done) idle_cycles = 0;
-    else if (waiting || !source_idle || apb_busy || results_done < sof_accepted) idle_cycles++;
-    else idle_cycles = 0;
-    if (idle_cycles == watchdog && !ending)
-      fail($sformatf(
-           "watchdog: nothing moved for %0d cycles with %0d of %0d results received",
-           watchdog,
-           results_done,
-           scoreboard == null ? 0 : scoreboard.expected.size()
-           ));
+    count_frame();
+    void'(score_result());
+    check_progress();
   end
-
-  always @(negedge clk) if (failure_count != 0 && !ending) finish_case();
-
-  // ---------------------------------------------------------------------------
-  // Commands
-  // ---------------------------------------------------------------------------
-  // Value chosen by the current run of either-value reads, 0 before the first
-  int unsigned either_choice = 0;
-
-  task automatic apb_command(input command_t command);
-    logic        [APB_DATA_W-1:0] read_data;
-    logic                         error;
-    logic        [APB_DATA_W-1:0] masked;
-    int unsigned                  choice;
-    string                        where;
-    @(negedge clk);
-    if (command.kind == CMD_WRITE) u_apb.post(1'b1, command.addr, command.data, command.strb);
-    else u_apb.post(1'b0, command.addr, '0, '0);
-    u_apb.collect(read_data, error);
-
-    where  = $sformatf("stim.txt line %0d: access to %03h", command.line, command.addr);
-    masked = read_data & command.mask;
-    if (error !== command.expect_error) begin
-      fail($sformatf("%s gave PSLVERR %b, expected %b", where, error, command.expect_error));
-      return;
-    end
-    if (command.kind == CMD_WRITE || command.expect_error) return;
-
-    if (command.kind == CMD_READ) begin
-      if (masked !== command.data)
-        fail($sformatf(
-             "%s gave %08h, expected %08h under mask %08h",
-             where,
-             read_data,
-             command.data,
-             command.mask
-             ));
-      return;
-    end
-
-    // Either value, but the same one through the whole run of such reads
-    choice = masked === command.data ? 1 : masked === command.other ? 2 : 0;
-    if (choice == 0 || command.other !== command.data && either_choice != 0
-        && choice != either_choice)
-      fail($sformatf(
-           "%s gave %08h, expected %08h or %08h under mask %08h, the same as the reads before it",
-           where,
-           read_data,
-           command.data,
-           command.other,
-           command.mask
-           ));
-    else if (command.other !== command.data) either_choice = choice;
-  endtask
-
-  task automatic queue_frame(input command_t command);
-    grand_beat_t beat;
-    for (int b = 0; b < int'(command.count); b++) begin
-      beat = test_case.beats[command.first_beat+b];
-      u_source.queue_beat(beat);
-      if (beat.user[0]) sof_queued++;
-    end
-  endtask
-
-  task automatic wait_until_sent(input bit results_too);
-    int unsigned limit;
-    limit   = sof_queued < test_case.results.size() ? sof_queued : test_case.results.size();
-    waiting = 1;
-    do @(negedge clk); while (!source_idle || results_too && results_done < limit);
-    waiting = 0;
-  endtask
 
   // Memory bit flips reach into the RTL hierarchy and resets cut results, so
   // cases that use them stay with the RTL testbench.
-  task automatic run_commands();
-    foreach (test_case.commands[index]) begin
-      command_t command;
-      command = test_case.commands[index];
-      if (command.kind != CMD_READ_EITHER) either_choice = 0;
-      case (command.kind)
-        CMD_WRITE, CMD_READ, CMD_READ_EITHER: apb_command(command);
-        CMD_FRAME: begin
-          @(negedge clk);
-          queue_frame(command);
-        end
-        CMD_SYNC: wait_until_sent(1);
-        CMD_SENT: wait_until_sent(0);
-        CMD_WAIT: repeat (command.count) @(negedge clk);
-        CMD_IRQ: begin
-          @(negedge clk);
-          if (irq !== command.data[0])
-            fail($sformatf(
-                 "stim.txt line %0d: irq is %b, expected %0d", command.line, irq, command.data[0]));
-        end
-        CMD_SINK: begin
-          @(negedge clk);
-          if (command.data[0]) u_sink.release_hold();
-          else u_sink.hold_after(command.count);
-        end
-        default: begin
-          fail($sformatf(
-               "stim.txt line %0d: command %s is not run on the netlist",
-               command.line,
-               command.kind.name()
-               ));
-          return;
-        end
-      endcase
-    end
+  task automatic run_other_command(input command_t command, inout int index);
+    string kind;
+    kind = command.kind.name();
+    fail($sformatf("stim.txt line %0d: command %s is not run on the netlist", command.line, kind));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -310,54 +49,11 @@ module tb_grand_gate;
   // Main sequence
   // ---------------------------------------------------------------------------
   initial begin
-    string folder;
-
-    rst_n = 1'b1;
-    if (!$value$plusargs("case=%s", folder)) begin
-      test_case = new("unknown");
-      fail("no +case=<folder> given");
-    end else begin
-      test_case  = new(folder);
-      scoreboard = new();
-      if (test_case.read_plusargs() && test_case.read_stim()) void'(test_case.read_expect());
-      void'(test_case.get_number("seed", seed));
-      void'(test_case.get_number("src_gap", src_gap));
-      void'(test_case.get_number("sink_stall", sink_stall));
-      void'(test_case.get_number("watchdog", watchdog));
-      void'(test_case.get_number("drain", drain));
-      if (test_case.error != "") fail(test_case.error);
-      if (src_gap > 99 || sink_stall > 99) fail("src_gap and sink_stall must be below 100");
+    if (load_case()) begin
+      check_case();
       if (sink_stall == 0) fail("the netlist case must run with backpressure");
-      if (watchdog == 0) fail("watchdog must be at least one cycle");
-      foreach (test_case.results[i]) scoreboard.expected.push_back(test_case.results[i]);
     end
-
-    #(HalfPeriod / 2) rst_n = 1'b0;
-
-    if (failure_count == 0) begin
-      $display(
-          "case %s: %0d commands, %0d beats, %0d results, seed %0d, src_gap %0d, sink_stall %0d",
-          test_case.name, test_case.commands.size(), test_case.beats.size(),
-          test_case.results.size(), seed, src_gap, sink_stall);
-      repeat (ResetCycles) @(negedge clk);
-      rst_n = 1'b1;
-
-      run_commands();
-
-      waiting = 1;
-      while (!source_idle || results_done < test_case.results.size()) @(negedge clk);
-      waiting = 0;
-      repeat (drain) @(negedge clk);
-      if (sof_queued != test_case.results.size())
-        fail($sformatf(
-             "%0d start-of-frame beats for %0d expected results",
-             sof_queued,
-             test_case.results.size()
-             ));
-      if (results_done != test_case.results.size())
-        fail($sformatf("%0d results for %0d expected", results_done, test_case.results.size()));
-      finish_case();
-    end
+    run_case();
   end
 
 endmodule

@@ -5,6 +5,22 @@
 from dataclasses import dataclass
 
 from . import decoder as dec
+from .registers import (  # noqa: F401
+    CMD_READ,
+    CMD_WRITE,
+    COUNTER16_MAX,
+    IRQ_ABORT_DONE,
+    IRQ_ECC_CORRECTED,
+    IRQ_ECC_UNCORRECTABLE,
+    IRQ_JOB_ERROR,
+    IRQ_MASK,
+    IRQ_RESULT,
+    MASK32,
+    RegisterFile,
+    RegisterMap,
+    merge,
+    strobe_mask,
+)
 
 # -----------------------------------------------------------------------------
 # Register map
@@ -33,19 +49,6 @@ IRQ_ENABLE = 0x074
 ID_VALUE = 0x48444F10
 CONFIG_RESET = 0x0000FF05
 
-IRQ_RESULT = 1 << 0
-IRQ_ECC_CORRECTED = 1 << 1
-IRQ_ECC_UNCORRECTABLE = 1 << 2
-IRQ_JOB_ERROR = 1 << 3
-IRQ_ABORT_DONE = 1 << 4
-IRQ_MASK = 0x1F
-
-CMD_WRITE = 1
-CMD_READ = 2
-
-MASK32 = 0xFFFFFFFF
-COUNTER16_MAX = 0xFFFF
-
 MAPPED = {
     ID, CONTROL, STATUS, CONFIG, *SLOT_CTRL, *SLOT_GEOM, *SLOT_BASE,
     MEM_ADDR, MEM_CMD, MEM_STATUS, *MEM_DATA, ECC_LOG, ECC_CORRECTED,
@@ -53,18 +56,27 @@ MAPPED = {
     IRQ_STATUS, IRQ_ENABLE,
 }  # fmt: skip
 
-
-def strobe_mask(strb):
-    mask = 0
-    for byte in range(4):
-        if (strb >> byte) & 1:
-            mask |= 0xFF << (8 * byte)
-    return mask
-
-
-def merge(old, data, strb):
-    mask = strobe_mask(strb)
-    return (old & ~mask) | (data & mask)
+REGISTER_MAP = RegisterMap(
+    mapped=frozenset(MAPPED),
+    id_value=ID_VALUE,
+    config_reset=CONFIG_RESET,
+    id=ID,
+    control=CONTROL,
+    status=STATUS,
+    config=CONFIG,
+    mem_addr=MEM_ADDR,
+    mem_cmd=MEM_CMD,
+    mem_status=MEM_STATUS,
+    ecc_log=ECC_LOG,
+    ecc_corrected=ECC_CORRECTED,
+    ecc_uncorrectable=ECC_UNCORRECTABLE,
+    jobs_admitted=JOBS_ADMITTED,
+    results=RESULTS,
+    errors=ERRORS,
+    beats_discarded=BEATS_DISCARDED,
+    irq_status=IRQ_STATUS,
+    irq_enable=IRQ_ENABLE,
+)
 
 
 def geom_word(n, k, d):
@@ -90,7 +102,9 @@ class Slot:
 # -----------------------------------------------------------------------------
 # Block
 # -----------------------------------------------------------------------------
-class Block:
+class Block(RegisterFile):
+    REGISTERS = REGISTER_MAP
+
     def __init__(self):
         self.memories = dec.Memories()
         self.results = []
@@ -98,20 +112,9 @@ class Block:
         self.reset()
 
     def reset(self):
-        self.config = CONFIG_RESET
+        self.reset_registers()
         self.slots = [Slot(), Slot()]
-        self.mem_addr = 0
-        self.mem_status = 0
         self.mem_data = [0, 0, 0, 0]
-        self.ecc_log = 0
-        self.ecc_corrected = 0
-        self.ecc_uncorrectable = 0
-        self.jobs_admitted = 0
-        self.results_count = 0
-        self.errors = 0
-        self.beats_discarded = 0
-        self.irq_status = 0
-        self.irq_enable = 0
 
         self.frame = None
 
@@ -126,48 +129,17 @@ class Block:
     def sat_limit(self):
         return (self.config >> 8) & 0xFF
 
-    def read(self, addr):
-        """Return (data, pslverr)."""
-        if addr not in MAPPED:
-            return 0, True
-        values = {
-            ID: ID_VALUE,
-            CONTROL: 0,
-            STATUS: 0,
-            CONFIG: self.config,
-            MEM_ADDR: self.mem_addr,
-            MEM_CMD: 0,
-            MEM_STATUS: self.mem_status,
-            ECC_LOG: self.ecc_log,
-            ECC_CORRECTED: self.ecc_corrected,
-            ECC_UNCORRECTABLE: self.ecc_uncorrectable,
-            JOBS_ADMITTED: self.jobs_admitted,
-            RESULTS: self.results_count,
-            ERRORS: self.errors,
-            BEATS_DISCARDED: self.beats_discarded,
-            IRQ_STATUS: self.irq_status,
-            IRQ_ENABLE: self.irq_enable,
-        }
+    def read_own(self):
+        values = {}
         for index in range(2):
             values[SLOT_CTRL[index]] = self.slots[index].enable
             values[SLOT_GEOM[index]] = self.slots[index].geom
             values[SLOT_BASE[index]] = self.slots[index].base & 0x3FC
         for index in range(4):
             values[MEM_DATA[index]] = self.mem_data[index]
-        return values[addr], False
+        return values
 
-    def write(self, addr, data, strb=0xF):
-        """Apply one APB write and return pslverr."""
-        if addr not in MAPPED:
-            return True
-        mask = strobe_mask(strb)
-
-        if addr == CONTROL:
-            # an abort with nothing in flight completes at once
-            if mask & 1 and data & 1:
-                self.irq_status |= IRQ_ABORT_DONE
-            return False
-
+    def write_own(self, addr, data, strb):
         if addr == CONFIG:
             value = merge(self.config, data, strb) & 0xFF07
             if (value & 7) not in (3, 4, 5):
@@ -197,32 +169,7 @@ class Block:
             self.mem_data[index] = merge(self.mem_data[index], data, strb)
             return False
         if addr == MEM_CMD:
-            return self.memory_command(data & mask)
-
-        if addr == ECC_LOG:
-            if mask & (1 << 31) and data & (1 << 31):
-                self.ecc_log &= ~(1 << 31)
-            return False
-        if addr == IRQ_STATUS:
-            self.irq_status &= ~(data & mask & IRQ_MASK)
-            return False
-        if addr == IRQ_ENABLE:
-            self.irq_enable = merge(self.irq_enable, data, strb) & IRQ_MASK
-            return False
-
-        if strb:
-            if addr == ECC_CORRECTED:
-                self.ecc_corrected = 0
-            elif addr == ECC_UNCORRECTABLE:
-                self.ecc_uncorrectable = 0
-            elif addr == JOBS_ADMITTED:
-                self.jobs_admitted = 0
-            elif addr == RESULTS:
-                self.results_count = 0
-            elif addr == ERRORS:
-                self.errors = 0
-            elif addr == BEATS_DISCARDED:
-                self.beats_discarded = 0
+            return self.memory_command(data & strobe_mask(strb))
         return False
 
     def memory_command(self, command):
@@ -313,19 +260,10 @@ class Block:
             self.log_event(event)
         self.jobs.append(job)
         self.results.append(result)
-        self.results_count = (self.results_count + 1) & MASK32
-        self.irq_status |= IRQ_RESULT
-        if result.is_error:
-            self.errors = (self.errors + 1) & MASK32
-            self.irq_status |= IRQ_JOB_ERROR
+        self.count_result(result)
 
     def log_event(self, event):
-        if event.uncorrectable:
-            self.ecc_uncorrectable = min(self.ecc_uncorrectable + 1, COUNTER16_MAX)
-            self.irq_status |= IRQ_ECC_UNCORRECTABLE
-        else:
-            self.ecc_corrected = min(self.ecc_corrected + 1, COUNTER16_MAX)
-            self.irq_status |= IRQ_ECC_CORRECTED
+        self.count_ecc_event(event.uncorrectable)
         self.ecc_log = (
             event.syndrome
             | (event.address << 10)

@@ -8,6 +8,23 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .. import secded
+from ..registers import (  # noqa: F401
+    CMD_READ,
+    CMD_WRITE,
+    COUNTER16_MAX,
+    ECC_LOG_VALID,
+    IRQ_ABORT_DONE,
+    IRQ_ECC_CORRECTED,
+    IRQ_ECC_UNCORRECTABLE,
+    IRQ_JOB_ERROR,
+    IRQ_MASK,
+    IRQ_RESULT,
+    MASK32,
+    RegisterFile,
+    RegisterMap,
+    merge,
+    strobe_mask,
+)
 from . import reference
 
 # -----------------------------------------------------------------------------
@@ -39,27 +56,35 @@ CONFIG_MASK = 0x0001FF00
 GEOM_MASK = 0x003F01FF
 MEM_ADDR_MASK = 0x000100FF
 
-IRQ_RESULT = 1 << 0
-IRQ_ECC_CORRECTED = 1 << 1
-IRQ_ECC_UNCORRECTABLE = 1 << 2
-IRQ_JOB_ERROR = 1 << 3
-IRQ_ABORT_DONE = 1 << 4
-IRQ_MASK = 0x1F
-
 ECC_LOG_UNCORRECTABLE = 1 << 22
-ECC_LOG_VALID = 1 << 31
-
-CMD_WRITE = 1
-CMD_READ = 2
-
-MASK32 = 0xFFFFFFFF
-COUNTER16_MAX = 0xFFFF
 
 MAPPED = {
     ID, CONTROL, STATUS, CONFIG, *SLOT_CTRL, *SLOT_GEOM, MEM_ADDR, MEM_CMD,
     MEM_STATUS, MEM_DATA, ECC_LOG, ECC_CORRECTED, ECC_UNCORRECTABLE,
     JOBS_ADMITTED, RESULTS, ERRORS, BEATS_DISCARDED, IRQ_STATUS, IRQ_ENABLE,
 }  # fmt: skip
+
+REGISTER_MAP = RegisterMap(
+    mapped=frozenset(MAPPED),
+    id_value=ID_VALUE,
+    config_reset=CONFIG_RESET,
+    id=ID,
+    control=CONTROL,
+    status=STATUS,
+    config=CONFIG,
+    mem_addr=MEM_ADDR,
+    mem_cmd=MEM_CMD,
+    mem_status=MEM_STATUS,
+    ecc_log=ECC_LOG,
+    ecc_corrected=ECC_CORRECTED,
+    ecc_uncorrectable=ECC_UNCORRECTABLE,
+    jobs_admitted=JOBS_ADMITTED,
+    results=RESULTS,
+    errors=ERRORS,
+    beats_discarded=BEATS_DISCARDED,
+    irq_status=IRQ_STATUS,
+    irq_enable=IRQ_ENABLE,
+)
 
 # -----------------------------------------------------------------------------
 # Formats
@@ -88,19 +113,6 @@ COLUMN_BITS = COLUMN.width
 COLUMNS_PER_ROW = 8
 ROWS = 64
 ROW_BITS = COLUMNS_PER_ROW * COLUMN_BITS
-
-
-def strobe_mask(strb):
-    mask = 0
-    for byte in range(4):
-        if (strb >> byte) & 1:
-            mask |= 0xFF << (8 * byte)
-    return mask
-
-
-def merge(old, data, strb):
-    mask = strobe_mask(strb)
-    return (old & ~mask) | (data & mask)
 
 
 def geom_word(n, r):
@@ -326,7 +338,9 @@ def decode_job(job, memory):
 # -----------------------------------------------------------------------------
 # Block
 # -----------------------------------------------------------------------------
-class Block:
+class Block(RegisterFile):
+    REGISTERS = REGISTER_MAP
+
     def __init__(self):
         self.memory = ColumnMemory()
         self.results = []
@@ -334,72 +348,26 @@ class Block:
         self.reset()
 
     def reset(self):
-        self.config = CONFIG_RESET
+        self.reset_registers()
         self.slots = [Slot(), Slot()]
-        self.mem_addr = 0
-        self.mem_status = 0
         self.mem_data = 0
-        self.ecc_log = 0
-        self.ecc_corrected = 0
-        self.ecc_uncorrectable = 0
-        self.jobs_admitted = 0
-        self.results_count = 0
-        self.errors = 0
-        self.beats_discarded = 0
-        self.irq_status = 0
-        self.irq_enable = 0
         self.frame = None
 
     @property
     def sat_limit(self):
         return (self.config >> 8) & 0x1FF
 
-    @property
-    def irq(self):
-        return int(bool(self.irq_status & self.irq_enable))
-
     # -------------------------------------------------------------------------
     # APB
     # -------------------------------------------------------------------------
-    def read(self, addr):
-        """Return (data, pslverr) of a read with every job finished."""
-        if addr not in MAPPED:
-            return 0, True
-        values = {
-            ID: ID_VALUE,
-            CONTROL: 0,
-            STATUS: 0,
-            CONFIG: self.config,
-            MEM_ADDR: self.mem_addr,
-            MEM_CMD: 0,
-            MEM_STATUS: self.mem_status,
-            MEM_DATA: self.mem_data,
-            ECC_LOG: self.ecc_log,
-            ECC_CORRECTED: self.ecc_corrected,
-            ECC_UNCORRECTABLE: self.ecc_uncorrectable,
-            JOBS_ADMITTED: self.jobs_admitted,
-            RESULTS: self.results_count,
-            ERRORS: self.errors,
-            BEATS_DISCARDED: self.beats_discarded,
-            IRQ_STATUS: self.irq_status,
-            IRQ_ENABLE: self.irq_enable,
-        }
+    def read_own(self):
+        values = {MEM_DATA: self.mem_data}
         for index in range(2):
             values[SLOT_CTRL[index]] = self.slots[index].enable
             values[SLOT_GEOM[index]] = self.slots[index].geom
-        return values[addr], False
+        return values
 
-    def write(self, addr, data, strb=0xF):
-        """Apply one APB write and return pslverr."""
-        if addr not in MAPPED:
-            return True
-        mask = strobe_mask(strb)
-
-        if addr == CONTROL:
-            # an abort with nothing in flight completes at once
-            if mask & data & 1:
-                self.irq_status |= IRQ_ABORT_DONE
-            return False
+    def write_own(self, addr, data, strb):
         if addr == CONFIG:
             self.config = merge(self.config, data, strb) & CONFIG_MASK
             return False
@@ -422,32 +390,7 @@ class Block:
             self.mem_data = merge(self.mem_data, data, strb)
             return False
         if addr == MEM_CMD:
-            return self.memory_command(data & mask)
-
-        if addr == ECC_LOG:
-            if mask & data & ECC_LOG_VALID:
-                self.ecc_log &= ~ECC_LOG_VALID
-            return False
-        if addr == IRQ_STATUS:
-            self.irq_status &= ~(data & mask & IRQ_MASK)
-            return False
-        if addr == IRQ_ENABLE:
-            self.irq_enable = merge(self.irq_enable, data, strb) & IRQ_MASK
-            return False
-
-        if strb:
-            if addr == ECC_CORRECTED:
-                self.ecc_corrected = 0
-            elif addr == ECC_UNCORRECTABLE:
-                self.ecc_uncorrectable = 0
-            elif addr == JOBS_ADMITTED:
-                self.jobs_admitted = 0
-            elif addr == RESULTS:
-                self.results_count = 0
-            elif addr == ERRORS:
-                self.errors = 0
-            elif addr == BEATS_DISCARDED:
-                self.beats_discarded = 0
+            return self.memory_command(data & strobe_mask(strb))
         return False
 
     @property
@@ -534,21 +477,9 @@ class Block:
         self.results.append(result)
         self.count_result(result)
 
-    def count_result(self, result):
-        self.results_count = (self.results_count + 1) & MASK32
-        self.irq_status |= IRQ_RESULT
-        if result.is_error:
-            self.errors = (self.errors + 1) & MASK32
-            self.irq_status |= IRQ_JOB_ERROR
-
     def log_events(self, events):
         for event in events:
-            if event.uncorrectable:
-                self.ecc_uncorrectable = min(self.ecc_uncorrectable + 1, COUNTER16_MAX)
-                self.irq_status |= IRQ_ECC_UNCORRECTABLE
-            else:
-                self.ecc_corrected = min(self.ecc_corrected + 1, COUNTER16_MAX)
-                self.irq_status |= IRQ_ECC_CORRECTED
+            self.count_ecc_event(event.uncorrectable)
 
         # one row of a slot a cycle, in row order
         rows = collections.defaultdict(list)
