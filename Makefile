@@ -402,6 +402,11 @@ SYN_TOP_SDC := $(or $(wildcard syn/$(TOP).sdc),$(SYN_SDC))
 SYN_KEEP_hdo_grand_top := hdo_grand_search_enum
 SYN_KEEP := $(SYN_KEEP_$(TOP))
 
+# The ORBGRAND block is built at high effort, because at the default effort
+# its ideal-clock slack swings below zero with small changes of the text.
+SYN_EFFORT_hdo_grand_top := high
+SYN_EFFORT := $(SYN_EFFORT_$(TOP))
+
 synth:
 	@if [ -z "$${FLOW_HOME:-}" ]; then \
 	  echo "synth: FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; \
@@ -420,6 +425,7 @@ synth:
 	HDO_SYN_RESET=$(SYN_RESET) \
 	HDO_SYN_THREADS=$(SYN_THREADS) \
 	HDO_SYN_KEEP="$(SYN_KEEP)" \
+	HDO_SYN_EFFORT="$(SYN_EFFORT)" \
 	HDO_SYN_STAGES=$(SYN_DIR)/stages \
 	$(call syn_run,$(SYN_DIR)/record.json) > $(SYN_DIR)/synth.log 2>&1 || rc=$$?; \
 	$(SYN_SUMMARY) --dir $(SYN_DIR) --record $(SYN_DIR)/record.json --exit-code $$rc
