@@ -6,16 +6,34 @@ from dataclasses import dataclass
 
 from . import decoder as dec
 from .registers import (  # noqa: F401
+    BEATS_DISCARDED,
     CMD_READ,
     CMD_WRITE,
+    CONFIG,
+    CONTROL,
     COUNTER16_MAX,
+    ECC_CORRECTED,
+    ECC_LOG,
+    ECC_UNCORRECTABLE,
+    ERRORS,
+    ID,
     IRQ_ABORT_DONE,
     IRQ_ECC_CORRECTED,
     IRQ_ECC_UNCORRECTABLE,
+    IRQ_ENABLE,
     IRQ_JOB_ERROR,
     IRQ_MASK,
     IRQ_RESULT,
+    IRQ_STATUS,
+    JOBS_ADMITTED,
     MASK32,
+    MEM_ADDR,
+    MEM_CMD,
+    MEM_STATUS,
+    RESULTS,
+    SLOT_CTRL,
+    SLOT_GEOM,
+    STATUS,
     RegisterFile,
     RegisterMap,
     merge,
@@ -25,26 +43,8 @@ from .registers import (  # noqa: F401
 # -----------------------------------------------------------------------------
 # Register map
 # -----------------------------------------------------------------------------
-ID = 0x000
-CONTROL = 0x004
-STATUS = 0x008
-CONFIG = 0x00C
-SLOT_CTRL = (0x010, 0x020)
-SLOT_GEOM = (0x014, 0x024)
 SLOT_BASE = (0x018, 0x028)
-MEM_ADDR = 0x030
-MEM_CMD = 0x034
-MEM_STATUS = 0x038
 MEM_DATA = (0x040, 0x044, 0x048, 0x04C)
-ECC_LOG = 0x050
-ECC_CORRECTED = 0x054
-ECC_UNCORRECTABLE = 0x058
-JOBS_ADMITTED = 0x060
-RESULTS = 0x064
-ERRORS = 0x068
-BEATS_DISCARDED = 0x06C
-IRQ_STATUS = 0x070
-IRQ_ENABLE = 0x074
 
 ID_VALUE = 0x48444F10
 CONFIG_RESET = 0x0000FF05
@@ -56,27 +56,7 @@ MAPPED = {
     IRQ_STATUS, IRQ_ENABLE,
 }  # fmt: skip
 
-REGISTER_MAP = RegisterMap(
-    mapped=frozenset(MAPPED),
-    id_value=ID_VALUE,
-    config_reset=CONFIG_RESET,
-    id=ID,
-    control=CONTROL,
-    status=STATUS,
-    config=CONFIG,
-    mem_addr=MEM_ADDR,
-    mem_cmd=MEM_CMD,
-    mem_status=MEM_STATUS,
-    ecc_log=ECC_LOG,
-    ecc_corrected=ECC_CORRECTED,
-    ecc_uncorrectable=ECC_UNCORRECTABLE,
-    jobs_admitted=JOBS_ADMITTED,
-    results=RESULTS,
-    errors=ERRORS,
-    beats_discarded=BEATS_DISCARDED,
-    irq_status=IRQ_STATUS,
-    irq_enable=IRQ_ENABLE,
-)
+REGISTER_MAP = RegisterMap(frozenset(MAPPED), ID_VALUE, CONFIG_RESET)
 
 
 def geom_word(n, k, d):

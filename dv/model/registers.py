@@ -36,29 +36,50 @@ def merge(old, data, strb):
 # -----------------------------------------------------------------------------
 # Register map
 # -----------------------------------------------------------------------------
+# Offsets that both blocks give the same registers
+ID = 0x000
+CONTROL = 0x004
+STATUS = 0x008
+CONFIG = 0x00C
+SLOT_CTRL = (0x010, 0x020)
+SLOT_GEOM = (0x014, 0x024)
+MEM_ADDR = 0x030
+MEM_CMD = 0x034
+MEM_STATUS = 0x038
+ECC_LOG = 0x050
+ECC_CORRECTED = 0x054
+ECC_UNCORRECTABLE = 0x058
+JOBS_ADMITTED = 0x060
+RESULTS = 0x064
+ERRORS = 0x068
+BEATS_DISCARDED = 0x06C
+IRQ_STATUS = 0x070
+IRQ_ENABLE = 0x074
+
+
 @dataclass(frozen=True)
 class RegisterMap:
-    """Offsets of the registers that both blocks have, and every mapped offset."""
+    """Every mapped offset of a block and the reset values that differ."""
 
     mapped: frozenset
     id_value: int
     config_reset: int
-    id: int
-    control: int
-    status: int
-    config: int
-    mem_addr: int
-    mem_cmd: int
-    mem_status: int
-    ecc_log: int
-    ecc_corrected: int
-    ecc_uncorrectable: int
-    jobs_admitted: int
-    results: int
-    errors: int
-    beats_discarded: int
-    irq_status: int
-    irq_enable: int
+    id: int = ID
+    control: int = CONTROL
+    status: int = STATUS
+    config: int = CONFIG
+    mem_addr: int = MEM_ADDR
+    mem_cmd: int = MEM_CMD
+    mem_status: int = MEM_STATUS
+    ecc_log: int = ECC_LOG
+    ecc_corrected: int = ECC_CORRECTED
+    ecc_uncorrectable: int = ECC_UNCORRECTABLE
+    jobs_admitted: int = JOBS_ADMITTED
+    results: int = RESULTS
+    errors: int = ERRORS
+    beats_discarded: int = BEATS_DISCARDED
+    irq_status: int = IRQ_STATUS
+    irq_enable: int = IRQ_ENABLE
 
     def counters(self):
         """Counters that a write clears, by the attribute that holds each."""
