@@ -316,8 +316,8 @@ only the bytes whose PSTRB bit is set.
 =======  ==================  ======  ==========  =================================
 Offset   Name                Access  Reset       Content
 =======  ==================  ======  ==========  =================================
-0x000    ID                  RO      0x48444701  [31:8] "HDG" in ASCII, [7:4] major
-                                                 and [3:0] minor release (0.1)
+0x000    ID                  RO      0x48444710  [31:8] "HDG" in ASCII, [7:4] major
+                                                 and [3:0] minor release (1.0)
 0x004    CONTROL             WO      0           [0] ABORT
 0x008    STATUS              RO      0           [1:0] JOBS, [2] ABORT_PENDING,
                                                  [3] SLOT0_GATHER, [4] SLOT1_GATHER

@@ -81,7 +81,7 @@ module hdo_grand_ctrl_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h070;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h074;
 
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4844_4701;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4844_4710;
   localparam logic [NPOS_W-1:0] SAT_LIMIT_RESET = 9'h1FF;
   localparam int IRQ_W = 5;
   localparam int EVENT_COUNT_W = $clog2(COLS_PER_ROW + 1);

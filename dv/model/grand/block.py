@@ -50,7 +50,7 @@ from . import reference
 # -----------------------------------------------------------------------------
 MEM_DATA = 0x040
 
-ID_VALUE = 0x48444701
+ID_VALUE = 0x48444710
 CONFIG_RESET = 0x0001FF00
 CONFIG_MASK = 0x0001FF00
 GEOM_MASK = 0x003F01FF

@@ -41,7 +41,7 @@ def send(model, frame):
 
 def test_reset_values_and_map():
     model = blk.Block()
-    assert model.read(blk.ID) == (0x48444701, False)
+    assert model.read(blk.ID) == (0x48444710, False)
     assert model.read(blk.CONFIG) == (0x0001FF00, False)
     assert model.read(0x018) == (0, True)
     assert model.read(0x044) == (0, True)
