@@ -48,10 +48,18 @@ module tb_grand_gate;
   // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
+  // The search record that latency is timed from lies inside the netlist, so
+  // a case's latency and interval limits are named and left untimed.
   initial begin
+    int unsigned limit;
+    bit          limited;
     if (load_case()) begin
       check_case();
       if (sink_stall == 0) fail("the netlist case must run with backpressure");
+      limited = test_case.get_number("max_latency_base", limit);
+      limited |= test_case.get_number("max_interval", limit);
+      if (limited)
+        $display("NOTE: latency and interval limits of the case are not timed on the netlist");
     end
     run_case();
   end

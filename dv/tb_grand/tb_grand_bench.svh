@@ -224,6 +224,8 @@
     if (command.kind == CMD_WRITE || command.expect_error) begin
       if (error !== command.expect_error)
         fail($sformatf("%s gave PSLVERR %b, expected %b", where, error, command.expect_error));
+      else if (command.kind == CMD_READ && read_data !== '0)
+        fail($sformatf("%s gave %08h with PSLVERR, expected zero", where, read_data));
       return;
     end
     if (error !== 1'b0) begin
