@@ -2,6 +2,7 @@
 # test_grand_reference.py : ORBGRAND guess order and reference decoder
 # =============================================================================
 
+import functools
 import itertools
 
 import numpy as np
@@ -20,6 +21,132 @@ def test_head_counts(limit, heads):
 @pytest.mark.parametrize("limit, guesses", [(16, 169), (32, 2765), (48, 24661), (64, 158745)])
 def test_guess_counts(limit, guesses):
     assert sum(len(reference.weight_table(weight, 256)) for weight in range(limit + 1)) == guesses
+
+
+# -----------------------------------------------------------------------------
+# Head and guess counts to LIM_MAX
+# -----------------------------------------------------------------------------
+LIM_MAX = reference.LIM_MAX
+LENGTHS = (17, 24, 256)
+
+# Heads and guesses of weight at most L for n >= L, from the specification
+SPEC_HEADS = {16: 9, 32: 85, 48: 582, 64: 3126, 80: 14250, 96: 57467, 127: 661464}
+SPEC_GUESSES = {16: 169, 32: 2765, 48: 24661, 64: 158745, 80: 826605, 96: 3696096, 127: 49362731}
+
+# The model lists every guess that it counts, so its guess tables are read up
+# to these limits only. Past them the tables take minutes (49,362,731 guesses
+# at n = 256 and LIM = 127), and the counts are checked between the counting
+# methods of this file and against the specification's table instead.
+MODEL_GUESS_LIMIT = {17: LIM_MAX, 24: 80, 256: 80}
+
+
+def distinct_sums(low, high, weight_max=LIM_MAX):
+    """Sets of distinct integers in [low, high], counted by their sum.
+
+    A set of d parts is the d least values plus a partition of the excess into
+    at most d parts of at most size - d, which the Gaussian binomial [size, d]
+    counts. The binomials follow [s, d] = [s - 1, d - 1] + q^d [s - 1, d]."""
+    size = max(high - low + 1, 0)
+    depth = 0
+    while (depth + 1) * low + depth * (depth + 1) // 2 <= weight_max:
+        depth += 1
+
+    binomial = np.zeros((depth + 1, weight_max + 1), dtype=np.int64)
+    binomial[0, 0] = 1
+    for s in range(1, size + 1):
+        for d in range(min(s, depth), 0, -1):
+            raised = np.zeros(weight_max + 1, dtype=np.int64)
+            raised[d:] = binomial[d, : weight_max + 1 - d]
+            binomial[d] = binomial[d - 1] + raised
+
+    counts = np.zeros(weight_max + 1, dtype=np.int64)
+    for d in range(depth + 1):
+        least = d * low + d * (d - 1) // 2
+        counts[least:] += binomial[d, : weight_max + 1 - least]
+    return counts
+
+
+def guess_sums_by_split(n, weight_max=LIM_MAX):
+    """Guesses counted by LW as a head of parts from 9 up joined to one of 256 tails."""
+    tails = np.zeros(weight_max + 1, dtype=np.int64)
+    for tail in range(1 << 8):
+        ranks = [rank for rank in range(1, 9) if tail >> (rank - 1) & 1]
+        if max(ranks, default=0) <= n and sum(ranks) <= weight_max:
+            tails[sum(ranks)] += 1
+    return np.convolve(distinct_sums(9, n, weight_max), tails)[: weight_max + 1]
+
+
+@functools.cache
+def model_heads(n):
+    return reference.head_order(LIM_MAX, min(n, LIM_MAX))
+
+
+def test_counting_methods_agree_with_brute_force():
+    n = 17
+    heads = np.zeros(LIM_MAX + 1, dtype=np.int64)
+    guesses = np.zeros(LIM_MAX + 1, dtype=np.int64)
+    for size in range(n + 1):
+        for ranks in itertools.combinations(range(1, n + 1), size):
+            if sum(ranks) <= LIM_MAX:
+                guesses[sum(ranks)] += 1
+                heads[sum(ranks)] += min(ranks, default=9) >= 9
+    assert heads.tolist() == distinct_sums(9, n).tolist()
+    assert guesses.tolist() == distinct_sums(1, n).tolist()
+
+
+@pytest.mark.parametrize("n", LENGTHS)
+def test_counting_methods_agree(n):
+    assert distinct_sums(1, n).tolist() == guess_sums_by_split(n).tolist()
+
+
+def test_counts_match_specification_table():
+    heads = np.cumsum(distinct_sums(9, 256))
+    guesses = np.cumsum(distinct_sums(1, 256))
+    for limit, count in SPEC_HEADS.items():
+        assert heads[limit] == count, limit
+        assert reference.head_count(limit, LIM_MAX) == count, limit
+    for limit, count in SPEC_GUESSES.items():
+        assert guesses[limit] == count, limit
+    assert len(model_heads(256)) == SPEC_HEADS[LIM_MAX]
+
+
+@pytest.mark.parametrize("n", LENGTHS)
+def test_head_counts_to_lim_max(n):
+    heads = np.cumsum(distinct_sums(9, n))
+    for limit in range(LIM_MAX + 1):
+        # H counts heads with parts no larger than min(n, LIM)
+        assert distinct_sums(9, min(n, limit), limit).sum() == heads[limit], limit
+        assert reference.head_count(limit, min(n, LIM_MAX)) == heads[limit], limit
+        assert reference.job_heads(reference.Guess(False), limit, n) == heads[limit], limit
+
+    # a decoded job of LW w at LIM_MAX visits the heads of weight below w
+    for weight in range(LIM_MAX + 1):
+        below = heads[weight - 1] if weight else 0
+        assert reference.job_heads(reference.Guess(True, weight, ()), LIM_MAX, n) == below, weight
+
+
+@pytest.mark.parametrize("n", LENGTHS)
+def test_head_order_to_lim_max(n):
+    heads = model_heads(n)
+    keys = [(sum(head), head) for head in heads]
+    assert all(first < second for first, second in zip(keys, keys[1:]))
+    assert all(all(high > low for high, low in zip(head, head[1:])) for head in heads)
+    assert all(head[-1] >= 9 and head[0] <= n for head in heads[1:])
+    weights = np.bincount([weight for weight, _ in keys], minlength=LIM_MAX + 1)
+    assert weights.tolist() == distinct_sums(9, n).tolist()
+
+
+@pytest.mark.parametrize("n", LENGTHS)
+def test_guess_tables_to_limit(n):
+    counts = distinct_sums(1, n)
+    for weight in range(MODEL_GUESS_LIMIT[n] + 1):
+        table = reference.weight_table(weight, n).astype(np.int64)
+        assert len(table) == counts[weight], weight
+        assert (table.sum(axis=1) == weight).all(), weight
+        assert table.max() <= n, weight
+        left, right = table[:, :-1], table[:, 1:]
+        assert ((left > right) | ((left == 0) & (right == 0))).all(), weight
+        assert len(np.unique(table, axis=0)) == len(table), weight
 
 
 def test_head_order_starts_as_specified():
