@@ -210,6 +210,12 @@ pipelined. The histogram adds per-level increments formed from lane matches,
 and the prefix sum takes at most two adders a cycle, as in the decoder's
 ranking unit.
 
+Synthesis keeps the enumerator as a module of its own, with the ports of the
+text, built in place with the timing of the whole block. Its constant tables,
+read at many places, make a flat reference of the whole block too large for
+one equivalence proof, so the proof takes the enumerator apart. The block is
+built at high effort, which keeps its slack with ideal clocks positive.
+
 7 Latency budget
 ================
 

@@ -14,14 +14,31 @@ against ``hdo_grand_top``. It reads the case's stimulus and expected results
 before reset, drives both streams and APB, scores the results in order and
 ends with one verdict line. The block's checkers (``rtl/hdo_grand_sva.f``)
 are compiled in. Rules and section numbers cited as those of the specification
-are from the hdo_grand interface specification. The components are listed in
-the following table.
+are from the hdo_grand interface specification.
+
+The netlist testbench ``tb_grand_gate`` (``dv/gate/tb_grand_gate.sv``, file
+list ``dv/gate/grand_gate.f``) replays a case in the same way against the
+synthesized netlist (section 9.2). Both testbenches include the shared bench
+``dv/tb_grand/tb_grand_bench.svh``. It holds the settings, the clock, reset
+and ports, the design instance, the stream source and sink, the APB master,
+the scoring, the watchdog, the register and frame commands, the command loop
+and the loading of the case. Each testbench adds its own ``finish_case``, which
+prints the verdict, and ``run_other_command``, which the command loop calls for
+every command that the bench does not run itself. In ``tb_grand_top`` that
+task runs the resets and memory bit flips, and the testbench also tracks jobs
+and search records from internal nets for the latency and interval of section
+1.5. ``tb_grand_gate`` fails the case on any such command and measures no
+latency or interval. The components are listed in the following table.
 
 =================  ==========================================================
 Component          Job
 =================  ==========================================================
-tb_grand_top       Clock, reset, command sequencer, job and search record
-                   tracking, latency and interval, watchdog
+tb_grand_bench     Settings, clock, reset, ports, design instance, scoring,
+                   watchdog, register and frame commands, command loop, case
+                   loading, included in both testbenches
+tb_grand_top       Resets, memory bit flips, job and search record tracking,
+                   latency and interval, verdict
+tb_grand_gate      Refusal of resets and bit flips, verdict
 tb_grand_pkg       Case reader, scoreboard, status decoder
 tb_axis_source     Input stream source with random idle gaps
 tb_axis_sink       Result stream sink with random backpressure, result
@@ -45,8 +62,8 @@ while the testbench keeps four states.
 A case folder holds ``stim.txt``, ``expect.txt`` and, optionally,
 ``plusargs.txt``, in the format of the decoder's cases (Hondo-OSD
 verification, section 1.2). The differences are listed in the following
-table. Every other command (W, WS, WE, R, R2, RE, F, S, Q, C, IRQ, SINK, RST,
-RSTA and RSTW) keeps its meaning.
+table. Every other command (W, WS, WE, R, R2, F, S, Q, C, IRQ, SINK, RST, RSTA
+and RSTW) keeps its meaning.
 
 =======================  ======================================================
 Line                     Meaning in this testbench
@@ -62,6 +79,10 @@ R<k> H w0 ... w(k−1)     Expected result of k = 1 to 5 beats, the status word
                          (section 5.6 of the specification), 0 for an error
                          result.
 R<k>A H w0 ... w(k−1)    As R<k>, or the aborted result of the same job
+RE addr                  Read that must get PSLVERR and read data of zero, as
+                         section 7.1 of the specification gives for an
+                         unmapped address. The decoder's RE checks PSLVERR
+                         alone.
 =======================  ======================================================
 
 The aborted result of a job is its status word alone, with the TAG and SLOT of
@@ -69,7 +90,8 @@ the expected status, OUTCOME 3, CAUSE 1 and all other fields zero. Numbers
 are hexadecimal, H included. A line that does not parse, a frame cut short by
 the end of ``stim.txt`` or an RSTA that is not followed by one F and one APB
 command fails the case before reset, and so does a case with no command or no
-expected result.
+expected result. FLIP, RST, RSTA and RSTW are run by ``tb_grand_top`` only,
+and ``tb_grand_gate`` fails a case that gives one of them.
 
 The reader counts the fields of each line itself instead of taking the return
 value of ``$sscanf``. One simulator returns −1 for a line with fewer fields
@@ -100,6 +122,9 @@ Plusarg                 Default   Meaning
 
 The decoder's fixed ``+max_latency`` is replaced by ``+max_latency_base``,
 because the limit of this block grows with the head count of each job.
+``tb_grand_gate`` accepts the same names, but it measures no latency or
+interval, so it does not apply the two limits. It fails a case run with
+``+sink_stall=0``, because the netlist case must run with backpressure.
 
 1.4 Checks
 ----------
@@ -111,7 +136,8 @@ status words decoded field by field with the differing fields named, and the
 codeword positions that differ. A result beyond the last expected one fails
 the case, and so does a case whose count of start-of-frame beats differs from
 its count of expected lines. APB responses are checked against each command
-as in the decoder's testbench.
+as in the decoder's testbench, except that a read given as RE must also
+return zero read data.
 
 The port checker ``tb_grand_chk`` holds the assertions listed in the
 following table. They are active from reset on and fail the case through the
@@ -163,14 +189,14 @@ exceeds the base plus the H of its expected line. The limit applies to all
 results of the folder, whatever its n and whatever the stalls of the result
 stream. The interval is the time between the last beats of the first and the
 last result, divided by the number of results less one, and it follows the
-backpressure of the result stream. A limit that is given but cannot be
-measured fails the case.
+backpressure of the result stream. In ``tb_grand_top``, a limit that is
+given but cannot be measured fails the case.
 
 1.6 Reset
 ---------
 
-``RST``, ``RSTA`` and ``RSTW`` work as in the decoder's testbench (Hondo-OSD
-verification, section 1.6). ``RST`` asserts ``rst_n`` on a falling clock edge,
+In ``tb_grand_top``, ``RST``, ``RSTA`` and ``RSTW`` work as in the decoder's
+testbench (Hondo-OSD verification, section 1.6). ``RST`` asserts ``rst_n`` on a falling clock edge,
 and the expected lines of the frames queued before it whose result has not
 fully arrived are skipped. The job and record bookkeeping of the latency
 measurement is cut back to the frames queued, so no later job is timed
@@ -191,7 +217,10 @@ and exits with status 0. A run ends at the falling clock edge after its first
 error, prints ``CASE <name> FAIL: <first error>`` and exits with a nonzero
 status. An assertion of the design's checkers can fail a run after the
 verdict line, so a test passes only with both the pass line and a zero exit
-status, which ``dv/run/results.py`` checks.
+status, which ``dv/run/results.py`` checks. ``tb_grand_gate`` prints no
+latency or interval lines, and its verdict reads
+``GATE CASE <name> PASS: <n> results`` or
+``GATE CASE <name> FAIL: <first error>``.
 
 2 Reference model
 =================
@@ -212,11 +241,23 @@ Module         Content
 code_set.py    Parity-check matrices of the code set and the directed codes
 reference.py   Guess order, head count, reference search, decoding of one
                frame, exhaustive ML
-block.py       Register map, APB rules, column memory with SECDED, stream
-               parser with its frame checks, admission, ECC events and log
-               rule, abort, result beats and expected lines
-cases.py       Case generator and the Golay figure of section 6.3
+block.py       The block's own registers and ID value, column memory with
+               SECDED, stream parser with its frame checks, admission, ECC
+               events and log rule, abort, result beats and expected lines
+cases.py       Case generator and the Golay figure of section 7.3
 =============  ================================================================
+
+The APB rules that both blocks follow are kept once, in
+``dv/model/registers.py``, which the decoder's model (``dv/model/block.py``)
+uses as well. It holds the offsets of the registers that the two blocks
+share, write-one-to-clear of ECC_LOG.VALID and IRQ_STATUS, the merge of
+IRQ_ENABLE, the counters that any write with a nonzero PSTRB clears, byte
+strobes, the abort with nothing in flight, the error response of an unmapped
+address and the counting of results and ECC events, with ECC counters that
+saturate at 0xFFFF. ``block.py`` gives only the registers of its own block:
+the ID value, the reset value and field mask of CONFIG, the slot descriptors
+and MEM_ADDR, MEM_DATA and MEM_CMD. The model's ID register reads 0x48444710,
+release 1.0.
 
 2.2 Reference search
 --------------------
@@ -273,14 +314,29 @@ Random draws come from NumPy generators with fixed seeds.
 2.5 Model tests
 ---------------
 
-The pytest files ``test_grand_reference.py``, ``test_grand_codes.py`` and
-``test_grand_block.py`` in ``dv/model/tests`` run under ``make test`` with the
-decoder's model tests. They check the following.
+The pytest files ``test_grand_reference.py``, ``test_grand_codes.py``,
+``test_grand_block.py`` and ``test_grand_regs_header.py`` in
+``dv/model/tests`` run under ``make test`` with the decoder's model tests.
+They check the following.
 
 * The head counts of section 5.6 of the specification (9, 85, 582, 3,126 and
-  14,250 for L = 16 to 80) and the guess counts (169 to 158,745 for L = 16 to 64), the start of the
-  head order, the order within one weight, parts capped by n, and that a
-  nine-part head needs n ≥ 17.
+  14,250 for L = 16 to 80) and the guess counts (169 to 158,745 for L = 16 to
+  64), the start of the head order, the order within one weight, parts capped
+  by n, and that a nine-part head needs n ≥ 17.
+* The model's head counts, for abandoned jobs and for decoded jobs at every
+  LW, for every L from 0 to 127 at n = 17, 24 and 256, against a count of sets
+  of distinct parts written afresh in the test. That count is itself checked
+  against brute force at n = 17, against heads joined to the 256 tails, and
+  against every column of the specification's head and guess table. The whole
+  head order at n = 256 (661,464 heads) is checked for strict order. The
+  model's guess table is checked row by row for every L up to 127 at n = 17,
+  and up to 80 at n = 24 and 256, because the model lists every guess and
+  n = 256 at L = 127 holds 49,362,731 of them.
+* The register header sw/hdo_grand_regs.h and the model's register map,
+  masks, reset values, access types, status word and job word against the
+  tables of the specification, which the test reads by their column rulers.
+  A missing table or a row count other than the specification's fails the
+  test.
 * The reference search against a brute force that sorts every subset of ranks
   by the key of section 5.4 of the specification, at n = 16 for 12 random codes, s0 and LIM, a
   hand-made (16, 12) example with a tie of equal magnitudes, H of decoded and
@@ -305,151 +361,209 @@ decoder's model tests. They check the following.
 3.1 Generation
 --------------
 
-``make cases`` runs the generators of ``dv/model``, among them ``python3 -m
-dv.model.grand.cases``, which writes every generated folder of
+``make cases`` runs the generators of ``dv/model``, among them
+``python3 -m dv.model.grand.cases``, which writes every generated folder of
 ``dv/tests/cases/grand`` from fixed seeds and prints one summary line per
-folder and the Golay figure of section 6.3. It accepts case names, writes
+folder and the Golay figure of section 7.3. It accepts case names, writes
 elsewhere with ``--directory`` and skips the Golay figure with ``--no-ml``.
-Writing every folder into a build folder with that command took 30 s, and
-the folders written equal those of ``dv/tests/cases/grand``. Each
-generated folder starts from reset, loads its slots column by column through
-MEM_ADDR, MEM_DATA and MEM_CMD, and enables them. Its files begin with the
-folder's name and summary and say that they are generated. The folders
+Each generated folder starts from reset, loads its slots column by column
+through MEM_ADDR, MEM_DATA and MEM_CMD, and enables them. Its files begin with
+the folder's name and summary and say that they are generated. The folders
 smoke_codeword and smoke_hamming16 are written by hand.
+
+Writing all 46 generated folders into a build folder with that command, Golay
+figure included, took 44 s on a shared machine, and the folders written equal
+those of ``dv/tests/cases/grand``.
 
 3.2 Case list
 -------------
 
-The 38 folders are listed in the following table. Unless stated, the
+The 48 folders are listed in the following table. Unless stated, the
 testbench defaults for gaps and stalls apply.
 
-========================  =======  ==============================================
-Case                      Results  Content
-========================  =======  ==============================================
-acceptance_short          700      Acceptance, section 3.3
-acceptance_golay24        500      Acceptance, section 3.3
-acceptance_bch127         500      Acceptance, section 3.3
-acceptance_ebch256        450      Acceptance, section 3.3
-acceptance_random256      450      Acceptance, section 3.3
-acceptance_mixed256       400      Acceptance, section 3.3
-rate_random256            200      random256 frames at 5.5 to 7 dB kept by the
-                                   model for H ≤ 32, without gaps or stalls
-worst_random256           4        Twice an abandoned random256 job at LIM 64
-                                   (H = 3,126) with a codeword frame queued
-                                   behind it
-directed_guesses          30       (64, 32) code: LW 0, ranks 1 and 2, head (9),
-                                   a full tail, a match at LW = LIM and at
-                                   LIM + 1, a flip at rank LIM + 1, LIM 0 and 1,
-                                   a flip at rank 64 with LIM 127, a five-part
-                                   head and 16 random rank sets at LIM 5 to 33
-directed_ties             6        Equal-LW guesses decided by tail index, head
-                                   weight and head order, on (40, 8) codes
-directed_nine_parts       6        Heads of nine parts with and without tail
-                                   ranks on the (17, 1) code, at LIM 127, 120
-                                   and 119
-directed_magnitudes       54       Every magnitude 0, 1, 17 or 31 with errors at
-                                   chosen ranks, 1 to 20 zero magnitudes, and
-                                   magnitudes of 0 and 31 only, on golay24 and
-                                   random256
-directed_codes            80       Four pairs of codes loaded back to back on
-                                   both slots, with n of 16, 17, 24, 127, 250
-                                   and 256 and r of 1, 5, 12, 14, 16, 17 and 32,
-                                   alternating frames at LIM 48
-directed_saturated        15       Saturated counts from 0 to 256 at SAT_LIMIT
-                                   511, 255, 0 and 100, and frames with every
-                                   symbol saturated, decoded and abandoned
-directed_saturated_beats  40       Saturated results of 1 + ceil(n/64) beats for
-                                   ten codes with n from 16 to 256, including
-                                   n = 64, 65, 128, 129, 192 and 193
-directed_frame_errors     44       Beats outside a frame, early, first-beat and
-                                   missing TLAST, start of frame on beat 1 and
-                                   on the last beat, a disabled slot, seven
-                                   invalid geometries and the valid limits,
-                                   between good frames, with the counters
-directed_fifo_full        18       Sink held after 0, 3 and 7 beats under six
-                                   n = 256 jobs, so the FIFO holds two results
-                                   and a first beat waits, with 10 % source
-                                   gaps
-directed_lane_junk        40       Random bits [7:6], random lanes past n − 1
-                                   and random ``tuser[16:1]`` on later beats
-directed_ecc_single       24       Single flips in data, check and parity bits
-                                   of both slots, APB reads that correct
-                                   without logging, two events in one row and
-                                   in two rows, a length-error frame that
-                                   gathers, a configuration-error frame that
-                                   does not, and an unused column
-directed_ecc_double       16       Double flips in four columns, the other slot
-                                   decoding at once, the repair sequence and a
-                                   decode after it
-directed_ecc_rmw          4        A column write beside a column with two
-                                   flips and one with one flip in the same row,
-                                   which keeps both errors
-directed_ecc_log          12       An uncorrectable column kept in ECC_LOG over
-                                   corrected ones in its row and in a later row
-                                   until VALID is cleared, an uncorrectable
-                                   column over a logged corrected one, and three
-                                   uncorrectable columns repaired together
-directed_ecc_log_clear    50       ECC_LOG.VALID cleared 1 to 73 cycles after
-                                   the last beat of a random256 frame with a
-                                   corrected column in every row, while an
-                                   uncorrectable golay24 column is logged, and
-                                   ECC_LOG read with R2 (cleared first or
-                                   last), without gaps or stalls
-directed_ecc_saturate     258      ECC_CORRECTED taken to 0xFFFF by 257
-                                   random256 jobs of 256 corrected columns each,
-                                   then cleared and counting 256 after one more
-                                   job, without gaps or stalls
-directed_unused_columns   28       BCH (127, 113) and a (17, 8) code, whose last
-                                   row holds columns that are never written,
-                                   with flips there
-directed_single_flips     15       Single flips at ranks 16, 18, 9, 40 and 1 at
-                                   n = 256 and LIM 64, without gaps or stalls
-directed_late_head        3        Single flips at ranks 64, 60 and 40 at
-                                   n = 256 and LIM 64, each matched by a
-                                   one-part head with an empty tail, without
-                                   gaps or stalls
-directed_abort            45       Abort with nothing in flight, with two
-                                   results held by the sink and two jobs behind
-                                   them, with a held first beat, a second
-                                   abort while pending, an abort of a frame
-                                   being received, and aborts 1 to 4,000 cycles
-                                   after an abandoned n = 256 job (A forms)
-directed_abort_jobs       18       STATUS.JOBS and ABORT_PENDING while aborted
-                                   results wait for FIFO room, and aborts 300
-                                   and 1,500 cycles into an abandoned search
-directed_abort_ecc        64       Aborts 1 to 76 cycles after the last beat of
-                                   a random256 frame with one corrected or
-                                   uncorrectable column in row 0, 16 or 31,
-                                   ECC_LOG, the ECC counters and IRQ_STATUS
-                                   read with R2 (event logged or not), then a
-                                   repair, a clear and a golay24 job, without
-                                   gaps or stalls
-directed_abort_timing     83       Aborts 1 to 80 cycles after the last beat of
-                                   a hamming16 frame, and an abort with two
-                                   results held in the FIFO and no job in
-                                   flight, without gaps or stalls
-directed_reload           250      Slot 1 reloaded with three codes while slot 0
-                                   decodes ebch256, then interleaved frames,
-                                   with 25 % gaps and stalls
-directed_registers        5        Reset values, unmapped addresses, PADDR[1:0],
-                                   field masks, read-only registers, byte
-                                   strobes, the geometry lock, MEM_CMD errors,
-                                   counters, W1C and write-to-clear
-directed_interrupt        4        Each interrupt source alone against ``irq``,
-                                   masked by IRQ_ENABLE and cleared by W1C
-directed_reset            60       Reset in mid-frame, resets 5 to 400 cycles
-                                   into bursts of four jobs with a frame and an
-                                   APB access in the first cycle after (RSTA),
-                                   memories read back, and a reset with the
-                                   result stream held
-directed_reset_write      7        Reset a quarter period after edges 0 to 10 of
-                                   a column write, with the column and its row
-                                   read back
-smoke_codeword            1        Hamming (16, 11) codeword frame, ID and reset
-                                   values
-smoke_hamming16           11       Frames, registers, one ECC event, an abort
-                                   with three jobs, RST, RSTA and RSTW
-========================  =======  ==============================================
+===================================  =======  ==============================================
+Case                                 Results  Content
+===================================  =======  ==============================================
+acceptance_short                     700      Acceptance, section 3.3
+acceptance_golay24                   500      Acceptance, section 3.3
+acceptance_bch127                    500      Acceptance, section 3.3
+acceptance_ebch256                   450      Acceptance, section 3.3
+acceptance_random256                 450      Acceptance, section 3.3
+acceptance_mixed256                  400      Acceptance, section 3.3
+rate_random256                       200      random256 frames at 5.5 to 7 dB kept by the
+                                              model for H ≤ 32, without gaps or stalls
+worst_random256                      4        Twice an abandoned random256 job at LIM 64
+                                              (H = 3,126) with a codeword frame queued
+                                              behind it
+directed_guesses                     30       (64, 32) code: LW 0, ranks 1 and 2, head (9),
+                                              a full tail, a match at LW = LIM and at
+                                              LIM + 1, a flip at rank LIM + 1, LIM 0 and 1,
+                                              a flip at rank 64 with LIM 127, a five-part
+                                              head and 16 random rank sets at LIM 5 to 33
+directed_ties                        6        Equal-LW guesses decided by tail index, head
+                                              weight and head order, on (40, 8) codes
+directed_nine_parts                  6        Heads of nine parts with and without tail
+                                              ranks on the (17, 1) code, at LIM 127, 120
+                                              and 119
+directed_max_weight                  7        Ranks 1 to 15 sent on (17, 1) codes, matched
+                                              at LW 120 with HW 15 at LIM 127 and 120 and
+                                              abandoned at 119, ranks 9 to 17 with tails
+                                              {4, 6} and {1, 3, 6} matched at LW 127 (HW 11
+                                              and 12) and abandoned at LIM 126, and a set of
+                                              LW 111 matched first by one of LW 78
+directed_magnitudes                  54       Every magnitude 0, 1, 17 or 31 with errors at
+                                              chosen ranks, 1 to 20 zero magnitudes, and
+                                              magnitudes of 0 and 31 only, on golay24 and
+                                              random256
+directed_codes                       80       Four pairs of codes loaded back to back on
+                                              both slots, with n of 16, 17, 24, 127, 250
+                                              and 256 and r of 1, 5, 12, 14, 16, 17 and 32,
+                                              alternating frames at LIM 48
+directed_high_bits                   44       Random bits above r in every column of
+                                              golay24, the (16, 15) parity code and a
+                                              (130, 113) code, four columns read back in
+                                              full, and frames decoded on each code
+directed_saturated                   15       Saturated counts from 0 to 256 at SAT_LIMIT
+                                              511, 255, 0 and 100, and frames with every
+                                              symbol saturated, decoded and abandoned
+directed_saturated_beats             40       Saturated results of 1 + ceil(n/64) beats for
+                                              ten codes with n from 16 to 256, including
+                                              n = 64, 65, 128, 129, 192 and 193
+directed_frame_errors                44       Beats outside a frame, early, first-beat and
+                                              missing TLAST, start of frame on beat 1 and
+                                              on the last beat, a disabled slot, seven
+                                              invalid geometries and the valid limits,
+                                              between good frames, with the counters
+directed_discard_sof                 9        Start of frame ending the discard after a
+                                              missing TLAST on golay24 and random256 frames
+                                              and after an abort of a random256 frame in
+                                              reception, with the job, result, error and
+                                              discard counters read after each
+directed_cause_priority              8        Length errors (TLAST on beats 0 and 5, no
+                                              TLAST on beat 31, start of frame on beat 3) on
+                                              random256 with an uncorrectable column in
+                                              row 31, each reporting cause 2 and still
+                                              logging the column, the frame after the beat 3
+                                              start reporting cause 4, then a repair and a
+                                              LIM 127 frame without its TLAST that must not
+                                              be searched
+directed_fifo_full                   18       Sink held after 0, 3 and 7 beats under six
+                                              n = 256 jobs, so the FIFO holds two results
+                                              and a first beat waits, with 10 % source
+                                              gaps
+directed_lane_junk                   40       Random bits [7:6], random lanes past n − 1
+                                              and random ``tuser[16:1]`` on later beats
+directed_ecc_single                  24       Single flips in data, check and parity bits
+                                              of both slots, APB reads that correct
+                                              without logging, two events in one row and
+                                              in two rows, a length-error frame that
+                                              gathers, a configuration-error frame that
+                                              does not, and an unused column
+directed_ecc_double                  16       Double flips in four columns, the other slot
+                                              decoding at once, the repair sequence and a
+                                              decode after it
+directed_ecc_triple                  16       Three- and four-bit errors in columns of both
+                                              slots that the SECDED code reads as
+                                              uncorrectable (s = 52 and 62), as one error of
+                                              the overall, a data or a check bit (s = 0, 15
+                                              and 4) or as clean, with the ECC registers,
+                                              MEM_DATA and MEM_STATUS read
+directed_ecc_rmw                     4        A column write beside a column with two
+                                              flips and one with one flip in the same row,
+                                              which keeps both errors
+directed_ecc_log                     12       An uncorrectable column kept in ECC_LOG over
+                                              corrected ones in its row and in a later row
+                                              until VALID is cleared, an uncorrectable
+                                              column over a logged corrected one, and three
+                                              uncorrectable columns repaired together
+directed_ecc_log_clear               50       ECC_LOG.VALID cleared 1 to 73 cycles after
+                                              the last beat of a random256 frame with a
+                                              corrected column in every row, while an
+                                              uncorrectable golay24 column is logged, and
+                                              ECC_LOG read with R2 (cleared first or
+                                              last), without gaps or stalls
+directed_ecc_saturate                258      ECC_CORRECTED taken to 0xFFFF by 257
+                                              random256 jobs of 256 corrected columns each,
+                                              then cleared and counting 256 after one more
+                                              job, without gaps or stalls
+directed_ecc_uncorrectable_saturate  258      ECC_UNCORRECTABLE taken to 0xFFFF by 257
+                                              random256 jobs with two flipped bits in every
+                                              column, then cleared and counting 256 after
+                                              one more job, without gaps or stalls
+directed_unused_columns              28       BCH (127, 113) and a (17, 8) code, whose last
+                                              row holds columns that are never written,
+                                              with flips there
+directed_single_flips                15       Single flips at ranks 16, 18, 9, 40 and 1 at
+                                              n = 256 and LIM 64, without gaps or stalls
+directed_late_head                   3        Single flips at ranks 64, 60 and 40 at
+                                              n = 256 and LIM 64, each matched by a
+                                              one-part head with an empty tail, without
+                                              gaps or stalls
+directed_abort                       45       Abort with nothing in flight, with two
+                                              results held by the sink and two jobs behind
+                                              them, with a held first beat, a second
+                                              abort while pending, an abort of a frame
+                                              being received, and aborts 1 to 4,000 cycles
+                                              after an abandoned n = 256 job (A forms)
+directed_abort_jobs                  18       STATUS.JOBS and ABORT_PENDING while aborted
+                                              results wait for FIFO room, and aborts 300
+                                              and 1,500 cycles into an abandoned search
+directed_abort_ecc                   64       Aborts 1 to 76 cycles after the last beat of
+                                              a random256 frame with one corrected or
+                                              uncorrectable column in row 0, 16 or 31,
+                                              ECC_LOG, the ECC counters and IRQ_STATUS
+                                              read with R2 (event logged or not), then a
+                                              repair, a clear and a golay24 job, without
+                                              gaps or stalls
+directed_abort_timing                83       Aborts 1 to 80 cycles after the last beat of
+                                              a hamming16 frame, and an abort with two
+                                              results held in the FIFO and no job in
+                                              flight, without gaps or stalls
+directed_abort_bound                 13       ABORT_DONE read in the transfer after an abort
+                                              with nothing in flight, and STATUS read 10 to
+                                              12 cycles after aborts of a searching job, of
+                                              a search with a job behind it, of an n = 256
+                                              gather (SLOT1_GATHER cleared) and of a frame
+                                              in reception, without gaps or stalls
+directed_reload                      250      Slot 1 reloaded with three codes while slot 0
+                                              decodes ebch256, then interleaved frames,
+                                              with 25 % gaps and stalls
+directed_capture                     10       SAT_LIMIT, ENABLE and geometry of both slots
+                                              and two columns of slot 0 changed while an
+                                              abandoned random256 job searches with a
+                                              golay24 job behind it, both with saturated
+                                              symbols, at SAT_LIMIT 511 and 0, without gaps
+                                              or stalls
+directed_gather_pending              9        Column writes to slot 0 refused while
+                                              STATUS.SLOT0_GATHER shows the gather of an
+                                              n = 256 frame, for columns 3, 131 and 255,
+                                              which read back unchanged, and a write to
+                                              slot 1 meanwhile, without gaps or stalls
+directed_registers                   5        Reset values, unmapped addresses, PADDR[1:0],
+                                              field masks, read-only registers, byte
+                                              strobes, the geometry lock, MEM_CMD errors,
+                                              counters, W1C and write-to-clear
+directed_register_access             1        All-ones writes to every unmapped word up to
+                                              0x0FC, writes with PADDR[1:0] nonzero, byte
+                                              strobes of IRQ_ENABLE, MEM_ADDR and SLOT_CTRL,
+                                              MEM_CMD and CONTROL read as zero after writes,
+                                              and a CONTROL write without byte 0 under a
+                                              searching job, without gaps or stalls
+directed_interrupt                   4        Each interrupt source alone against ``irq``,
+                                              masked by IRQ_ENABLE and cleared by W1C
+directed_reset                       60       Reset in mid-frame, resets 5 to 400 cycles
+                                              into bursts of four jobs with a frame and an
+                                              APB access in the first cycle after (RSTA),
+                                              memories read back, and a reset with the
+                                              result stream held
+directed_reset_write                 7        Reset a quarter period after edges 0 to 10 of
+                                              a column write, with the column and its row
+                                              read back
+smoke_codeword                       1        Hamming (16, 11) codeword frame, ID and reset
+                                              values
+smoke_hamming16                      11       Frames, registers, one ECC event, an abort
+                                              with three jobs, RST, RSTA and RSTW
+===================================  =======  ==============================================
 
 3.3 Acceptance and targets
 --------------------------
@@ -560,7 +674,7 @@ and listed in ``rtl/hdo_grand_sva.f``, so its concurrent assertions run in
 every top-level case. The unit testbenches compile the checker of their
 unit. The decoder's RAM checker is bound to the shared RAM wrapper as well.
 The checkers also hold the 35 cover points listed at the end of this section,
-whose hits ``make coverage`` reports (section 6.4).
+whose hits ``make coverage`` reports (section 7.4).
 
 The ingest checker asserts the properties in the following table.
 
@@ -646,7 +760,7 @@ Job time           Each job ends within H + G + 7 cycles of its acceptance,
                    one ahead
 =================  ============================================================
 
-H and G are those of section 7.2, worked out by the checker for the n and LIM
+H and G are those of section 8.2, worked out by the checker for the n and LIM
 of each job.
 
 The control unit carries six checkers, listed in the following table.
@@ -715,7 +829,7 @@ hdo_grand_flow_chk         Search start and record acceptance for jobs in the
 =========================  ====================================================
 
 The cover points of the checkers are listed in the following table. The events
-of the test plan's points and their hits are given in section 6.4.
+of the test plan's points and their hits are given in section 7.4.
 
 =========================  ====================================================
 Checker                    Cover points
@@ -742,10 +856,239 @@ hdo_grand_ctrl_chk         c_admitted
 
 The ingest and ranking checkers hold no cover points.
 
-6 Measured results
+6 Specification coverage
+========================
+
+6.1 Method
+----------
+
+Each clause of the hdo_grand interface specification was listed with the
+top-level folders that exercise it and the check that fails when the design
+breaks it. The clauses are the port rules, formats, register fields and access
+types, error and status codes, decoding rules, limits, reset and abort rules,
+the interrupt and the ECC rules, 91 in all. The listing read the stimulus and
+expected results of the folders, the scoreboard and command checks of the
+testbench and the assertions of ``tb_grand_chk``. It did not count the
+checkers of section 5, the unit testbenches or the proofs, so a clause that
+only they check is not counted as exercised.
+
+A clause is exercised when a top-level check fails if the design breaks it. It
+is weak when a folder reaches it but the check accepts a wrong value or
+covers only part of it, and not tested when no folder reaches it. Ten
+folders were written for the clauses that the listing found weak or not
+tested: directed_high_bits, directed_capture, directed_gather_pending,
+directed_discard_sof, directed_cause_priority, directed_ecc_triple,
+directed_ecc_uncorrectable_saturate, directed_register_access,
+directed_abort_bound and directed_max_weight. The counts before and after
+them are given in the following table.
+
+=======================  =========  ====  ==========
+Folders                  Exercised  Weak  Not tested
+=======================  =========  ====  ==========
+Before the ten folders   62         17    12
+With the ten folders     80         6     5
+=======================  =========  ====  ==========
+
+The ten folders moved 18 clauses, 7 of them not tested before and 11 weak,
+and some of these are still exercised in part only, as the table of section
+6.2 states. The check of the zero read data of RE (section 1.4) was added to
+the testbench after the listing. It makes the unmapped read of section 7.1 of
+the specification exercised, so 81 clauses are exercised, 5 are weak and 5
+are not tested.
+
+6.2 Clauses
+-----------
+
+The clauses are given in the following table, grouped by the section of the
+specification that states them. Every clause that is weak or not tested has a
+row of its own.
+
+==========  ==============================  ===========  ==========================================
+Section     Clauses                         Rating       Folders and check
+==========  ==============================  ===========  ==========================================
+2           Port names, directions and      1 exercised  Every folder. The testbench connects every
+            widths                                       port by name, so a difference stops the
+                                                         build.
+2           ``pprot`` ignored               Not tested   The APB master ties ``pprot`` to 0, and no
+                                                         command sets it.
+2           Outputs known outside reset     Weak         known_outputs acts in four-state runs
+                                                         only, and ``make test`` runs the design in
+                                                         two states.
+3.1         Lane layout and sign, ignored   3 exercised  Every decoding folder, directed_lane_junk,
+            lane bits and lanes past                     directed_magnitudes, directed_saturated.
+            n − 1, magnitude and                         Codewords and SATURATED compared.
+            saturation
+3.2         Job word fields,                2 exercised  Every folder, directed_guesses and
+            ``tuser[16:1]`` ignored after                directed_max_weight (LIM 0 to 127),
+            the first beat                               directed_lane_junk. TAG and SLOT echoed in
+                                                         every status.
+3.3         Values captured at admission,   6 exercised  directed_capture, directed_fifo_full,
+            admission rule, ready through                directed_abort, directed_abort_jobs,
+            a frame, held first beat,                    directed_frame_errors, directed_reset,
+            discarded beats and their                    directed_discard_sof,
+            count                                        directed_abort_bound. Results in order,
+                                                         STATUS.JOBS, ready_within_frame,
+                                                         BEATS_DISCARDED.
+3.4         The four frame checks, start    6 exercised  directed_frame_errors,
+            of frame ending a discard,                   directed_cause_priority,
+            every LIM valid                              directed_discard_sof, directed_guesses,
+                                                         directed_nine_parts, directed_max_weight.
+                                                         Error status and BEATS_DISCARDED.
+4.1         Beat count and order, codeword  3 exercised  Every folder, directed_saturated_beats,
+            zero above n − 1, FIFO of two                directed_codes, directed_fifo_full,
+            results                                      directed_abort_jobs. Beat count and TLAST,
+                                                         status_ends_error, result_length.
+4.1         Last beat within 12 cycles of   Not tested   No testbench check times a result from its
+            the record                                   own search record.
+4.2         Status fields and reserved      3 exercised  Every folder, directed_saturated,
+            bits, error and abort results,               directed_saturated_beats,
+            outcome order and ABANDONED                  directed_capture. All 64 bits compared.
+5.1 to 5.5  Ranking, s0, guesses, order,    5 exercised  directed_magnitudes, directed_ties,
+            result                                       directed_guesses, directed_nine_parts,
+                                                         directed_max_weight (LW 127, HW 15),
+                                                         directed_high_bits, the acceptance
+                                                         folders. Results compared.
+5.6         Head count H and the head       Weak         H only sets the latency limit. The model
+            table                                        tests check the table up to L = 80 for
+                                                         heads and L = 64 for guesses, not the
+                                                         columns of 96 and 127.
+6.1         Column bits at or above r,      2 exercised  directed_high_bits, every folder. Results
+            loading while disabled                       and 32-bit column reads.
+6.2         Check bits and logged           4 exercised  directed_ecc_single, directed_ecc_double,
+            syndrome, correction,                        directed_ecc_log, directed_ecc_rmw,
+            uncorrectable words, words of                directed_ecc_triple. Results, ECC
+            three and four errors                        registers, MEM_DATA and MEM_STATUS.
+6.3         Memory layout                   1 exercised  Every ECC folder. Flips placed by the
+                                                         layout give the expected events in both
+                                                         slots and all eight places of a row.
+6.4         MEM_CMD errors, writes refused  6 exercised  directed_registers,
+            while enabled or with a gather               directed_gather_pending, directed_ecc_rmw,
+            pending, read-modify-write,                  directed_ecc_single, directed_ecc_double,
+            reads, 48-cycle bound                        directed_ecc_triple, directed_reload. WE,
+                                                         read-back, mem_cmd_bounded.
+7.1         Offsets and reset values,       8 exercised  directed_registers,
+            PADDR[1:0], unmapped writes,                 directed_register_access, smoke_codeword,
+            writes to read-only registers,               directed_ecc_saturate,
+            write-only registers and                     directed_ecc_uncorrectable_saturate.
+            reserved bits, PSTRB, WC                     Registers read back after the writes.
+            clears, 16-bit saturation
+7.1         Unmapped read returns zero      1 exercised  directed_registers, smoke_hamming16. Rated
+            with PSLVERR                                 weak by the listing, because RE then
+                                                         checked PSLVERR alone. RE now checks the
+                                                         zero read data as well.
+7.1         32-bit counters wrap to 0       Not tested   2^32 events are out of reach in
+                                                         simulation.
+7.1         ECC_LOG and IRQ_STATUS show an  Not tested   The case commands do not see the cycle of
+            event from the next cycle, the               an event.
+            counters from the second
+7.1         Order of a clearing write and   Weak         Only ECC_LOG.VALID is swept against a
+            an event                                     clear, and its R2 reads accept either
+                                                         order.
+7.2         GEOM lock, ENABLE at any time,  5 exercised  directed_registers, directed_capture,
+            STATUS.JOBS, SLOTx_GATHER,                   directed_abort_jobs, directed_fifo_full,
+            MEM_ADDR.COLUMN                              directed_gather_pending,
+                                                         directed_abort_bound. STATUS reads under a
+                                                         mask and read-back.
+8           ``irq`` and its five sources    1 exercised  directed_interrupt, the ECC folders,
+                                                         directed_abort. IRQ commands and
+                                                         IRQ_STATUS reads.
+9.1         Causes 1 to 4 and their         4 exercised  directed_abort, directed_frame_errors,
+            priority, every row gathered                 directed_ecc_double, directed_ecc_single,
+            after a failed frame check, no               directed_cause_priority. CAUSE, ECC_LOG,
+            search of a failed job                       ECC_UNCORRECTABLE, and the watchdog, which
+                                                         a search of the failed LIM 127 job would
+                                                         trip. The priority is pinned for a length
+                                                         error over a code-memory error only,
+                                                         because aborted results are given in A
+                                                         form.
+9.2         Positions at or above n, eight  5 exercised  directed_unused_columns,
+            events a cycle, log rules,                   directed_ecc_single,
+            uncorrectable events, no                     directed_ecc_saturate,
+            rewrite of the memory                        directed_ecc_uncorrectable_saturate,
+                                                         directed_ecc_log, directed_ecc_double,
+                                                         directed_ecc_rmw. Counters, ECC_LOG and
+                                                         results.
+9.3         Repair                          1 exercised  directed_ecc_double, directed_ecc_log,
+                                                         directed_ecc_rmw. Results and registers.
+10          Aborted results in order,       6 exercised  directed_abort, directed_abort_jobs,
+            partly received frame and held               directed_abort_ecc, directed_abort_timing,
+            first beat, prefix of an                     directed_abort_bound,
+            aborted gather, ABORT_PENDING                directed_discard_sof. Results,
+            and ABORT_DONE, abort with                   BEATS_DISCARDED, R2 reads of the ECC
+            nothing in flight, 11-cycle                  registers, STATUS read 10 to 12 cycles
+            bound                                        after the write. An abort with nothing in
+                                                         flight is read as done 3 to 4 cycles after
+                                                         the write, so the single cycle is not
+                                                         pinned.
+10          A job being rebuilt is in       Weak         The A forms of directed_abort_timing
+            flight and aborted                           accept either outcome, and the rebuild
+                                                         cycles do not show at the ports.
+11          ``rst_n`` low for at least two  Weak         directed_reset holds reset for one cycle
+            cycles                                       in two of its resets.
+11          Jobs dropped and a result cut,  4 exercised  directed_reset, directed_reset_write,
+            ports quiet in reset and two                 smoke_hamming16, and quiet_in_reset in
+            cycles after, state after                    every folder.
+            reset, column write cut by
+            reset
+11          Register write cut by reset     Not tested   Every register is reset anyway, so the
+            not performed                                ports cannot show whether the write took
+                                                         place.
+12          Concurrent requests             1 exercised  The rows of specification sections 3.3,
+                                                         6.4, 7.2, 10 and 11 above, and a column
+                                                         write during the other slot's gather in
+                                                         directed_gather_pending and
+                                                         directed_reload.
+13          Latency, worst case, rate       3 exercised  The acceptance folders, rate_random256,
+                                                         worst_random256, directed_codes,
+                                                         directed_single_flips and
+                                                         directed_late_head, by
+                                                         ``+max_latency_base`` and
+                                                         ``+max_interval``. directed_late_head
+                                                         fails its limit, a known issue.
+==========  ==============================  ===========  ==========================================
+
+6.3 Open points
+---------------
+
+The following points remain open after the ten folders.
+
+* ``pprot`` is never driven to a value other than 0. The APB master ties it
+  to 0, so the rule that the block ignores it is not tested.
+* No testbench check times the last beat of a result from its own search
+  record, so the bound of 12 cycles of section 4.1 of the specification is
+  not checked by the testbench. The testbench sees the record handshake, but
+  uses it only as the start of the next job's latency (section 1.5), whose
+  limit of 200 + H is far looser. The design's checker ``hdo_grand_flow_chk``
+  asserts the bound while ``m_axis_tready`` stays high (section 5), and the
+  job flow proof proves it (section 8.1). The listing counted neither.
+* The order of a clearing write and an event (section 7.1 of the
+  specification) is checked only for ECC_LOG.VALID, in
+  directed_ecc_log_clear, and there with R2 reads that accept the value of
+  either order, so an event lost or counted twice in one order passes. No
+  folder sweeps a clear of a counter or of an IRQ_STATUS bit against an event.
+  The register checker asserts the ECC_LOG rule, but its counter assertions
+  accept any count up to eight after a clear of an ECC counter and up to one
+  after a clear of a job counter, and no checker follows the IRQ_STATUS bits.
+* The known-output assertion of ``tb_grand_chk`` cannot fail in
+  ``make test``, because the design runs in two states there. Only the
+  netlist tests of section 9.2 run the design from X, in four states.
+* directed_reset holds ``rst_n`` low for one cycle in two of its RSTA
+  commands, where section 11 of the specification asks for at least two. In
+  those two resets the folder runs the design outside its specification.
+* directed_gather_pending relies on each refused column write landing inside
+  the gather of an n = 256 frame, about ten cycles after the frame's last
+  beat, and the specification gives no cycle by which the gather must still
+  be pending. STATUS.SLOT0_GATHER is read set in the transfer before each
+  write. A design that finished the gather sooner would fail the folder
+  without breaking the specification.
+
+The other weak and untested clauses are given with their reasons in the table
+of section 6.2.
+
+7 Measured results
 ==================
 
-6.1 Top-level cases
+7.1 Top-level cases
 -------------------
 
 The figures of the following table were measured by ``make test`` in the
@@ -776,16 +1119,16 @@ folders of section 3.2 carry no latency or interval limit, and all of them
 pass. Their figures follow the stalls that they set up and are not targets.
 
 The first result of directed_late_head, a flip at rank 64, took 3,184
-cycles against 200 + H = 3,029, and the case stops there (section 9.2).
+cycles against 200 + H = 3,029, and the case stops there (section 10.2).
 
-All 38 folders were run again on the present RTL and testbench with the
-simulator commands of ``make test`` and SEED = 1, one folder at a time. They
-gave the figures of the table, and every folder except directed_late_head
-passed. A ``make test`` run of the block's two unit tests and its first 34
-folders, before the four folders of section 6.4 were added, took 31.6 s with
+All 48 folders were run again at release 1.0 with the simulator commands of
+``make test``, SEED = 1 and JOBS = 3, and every folder except
+directed_late_head passed. The figures of the table were read from the logs
+of that run. A ``make test`` run of the block's two unit tests and its first 34
+folders, before the four folders of section 7.4 were added, took 31.6 s with
 JOBS = 3 on a machine shared with other runs.
 
-6.2 Unit and model tests
+7.2 Unit and model tests
 ------------------------
 
 The unit figures of the following table were measured in the same
@@ -803,10 +1146,10 @@ unit/grand_search        Pass, 6,587 jobs and 0 errors in 158,761 cycles. At
 unit/grand_rank          Pass, 507 jobs and 10,164 placement rows with 0
                          errors. Token to last placement row took 36 cycles at
                          n = 256 and 6 cycles at n = 16.
-Model tests              78 passed in 17.1 s
+Model tests              199 passed in 35.8 s
 =======================  ======================================================
 
-6.3 Golay code against maximum likelihood
+7.3 Golay code against maximum likelihood
 -----------------------------------------
 
 The ORBGRAND generator that ``make cases`` runs decodes 20,000 Golay frames at
@@ -822,7 +1165,7 @@ The ratio is a measured figure, and no limit applies to it. It comes from the
 model alone. The hardware is not run on these frames, and its agreement with
 the model rests on the Golay frames of the acceptance set.
 
-6.4 Coverage
+7.4 Coverage
 ------------
 
 ``make coverage`` measures the block after the decoder, in a run of its own.
@@ -918,10 +1261,10 @@ The four folders directed_abort_ecc, directed_abort_timing,
 directed_ecc_log_clear and directed_ecc_saturate of section 3.2 were added for
 coverage.
 
-7 Formal proofs and mutants
+8 Formal proofs and mutants
 ===========================
 
-7.1 Job flow
+8.1 Job flow
 ------------
 
 The job flow proof (``formal/grand_flow``) runs the sequencer and the result
@@ -1000,32 +1343,40 @@ grand_flow_prove  Unbounded         abc pdr          Pass, 342 s
 grand_flow_cover  Cover, depth 28   smtbmc bitwuzla  Pass, 104 s
 ================  ================  ===============  ============
 
-7.2 Search
+8.2 Search
 ----------
 
 The search proofs (``formal/grand_search``) run the head enumerator at n = 16
 and 17 and the search unit at n = 16, r = 4. The enumerator harness
-(``grand_enum_formal.sv``) takes the cap at start as the search unit does and
-asserts the following.
+(``grand_enum_rank.sv``) leaves start, flush, LIM and the bound free in every
+cycle and takes the cap at start as min(n, LIM), as the search unit does. It
+builds at elaboration the rank of every head, which is the number of sets of
+distinct parts from 9 to the cap that precede it in head order, by weight and
+then by the largest-first list of parts. The harness asserts the following.
 
-* Heads come in strictly increasing head order within a walk, by weight and
-  then by the largest-first list of parts.
-* Each head lies below the bound in force, has distinct parts from 9 to
-  min(n, LIM) listed largest first, and sums to its weight.
-* While the bound stays at or below LIM + 1 and never rises, the walk is busy
-  for at most H + G + 1 cycles. H is the number of sets of distinct parts
-  from 9 to min(n, LIM) with a sum of at most LIM, and G is the number of
-  weights from 9 to LIM below the heaviest head that have no such set.
-* A walk whose bound is LIM + 1 in every cycle emits exactly H heads. H and G
-  come from a partition count that the harness runs at elaboration, for
-  example H = 9 at LIM 16 and 256 at LIM 100 or more for n = 16.
+* Each emitted head has the rank of the number of heads emitted before it in
+  its walk. Heads therefore come in head order, with none skipped or repeated.
+* Each head lies below the bound in force, has distinct parts from 9 to the
+  cap listed largest first, sums to its weight, and comes only while the
+  enumerator is busy.
+* A walk ended by its bound has emitted every head below the bound of its
+  last cycle.
+* A walk whose bound is LIM + 1 in every cycle emits exactly H heads, and a
+  walk whose bound never exceeds LIM + 1 is busy for at most H + G + 1 cycles.
+  H is the number of sets of distinct parts from 9 to min(n, LIM) with a sum
+  of at most LIM, and G is the number of weights from 9 to LIM below the
+  heaviest head that have no such set. Both come from a partition count that
+  the harness runs at elaboration, apart from the rank table.
 
-Strict order and the count together mean that every head is emitted exactly
-once. The unit harness (``grand_search_formal.sv``) replaces the enumerator by
-a free head source (``grand_enum_abstract.sv``) that emits heads only while
-busy, below the bound and of the shape above, and ends its walk within
-H + G + 1 cycles. The bank and s0 of the job being searched hold still from
-its acceptance. The harness asserts the following.
+Induction of length 2 closes on invariants that tie each level record of the
+enumerator, its copies and the prepared start of the next weight to the
+parts, the weight and the cap. The proof is therefore unbounded and covers
+every LIM up to 127, the nine-part head of n = 17 (weight 117) included. The
+unit harness (``grand_search_formal.sv``) replaces the enumerator by a free
+head source (``grand_enum_abstract.sv``) that emits heads only while busy,
+below the bound and of the shape above, and ends its walk within H + G + 1
+cycles. The bank and s0 of the job being searched hold still from its
+acceptance. The harness asserts the following.
 
 * The start pulse equals the token handshake, at most two jobs are inside,
   and a record comes only for a job inside and carries the oldest token, so
@@ -1039,46 +1390,47 @@ its acceptance. The harness asserts the following.
   fails.
 
 The tasks are listed in the following table, with the times of one run of
-the proof file with JOBS = 2 on a shared machine, in the way that
-``make formal`` runs it. The tasks run side by side, so each time includes
-waits for the processor. The file took 491 s in all. Most of an enumerator
-task goes to building its model, whatever the depth. Run alone, the two unit
-tasks took 58 s and 16 s.
+the proof file with four tasks side by side on a shared machine, so each time
+includes waits for the processor. About half of each rank task goes to
+building the enumerator model.
 
 ============  ====================  =============  ===========  ============
 Task          Environment           Proof          Engine       Result
 ============  ====================  =============  ===========  ============
-enum16_free   Start, flush, LIM     Bounded,       abc bmc3     Pass, 468 s
-              and bound free in     depth 16
-              every cycle
-enum16_walk   One walk of any LIM,  Bounded,       abc bmc3     Pass, 413 s
-              bound LIM + 1         depth 40
-enum17_walk   As enum16_walk,       Bounded,       abc bmc3     Pass, 491 s
-              n = 17                depth 40
-unit16_prove  Free head source,     Unbounded,     smtbmc       Pass, 329 s
+enum16_rank   Start, flush, LIM     Unbounded,     smtbmc       Pass, 226 s
+              and bound free in     induction      yices
+              every cycle           length 2
+enum17_rank   As enum16_rank,       Unbounded,     smtbmc       Pass, 287 s
+              n = 17                induction      yices
+                                    length 2
+unit16_prove  Free head source,     Unbounded,     smtbmc       Pass, 67 s
               tokens, banks and     induction      yices
               ready free            length 12
-unit16_cover  As unit16_prove       Cover,         smtbmc       Pass, 339 s
+unit16_cover  As unit16_prove       Cover,         smtbmc       Pass, 17 s
                                     depth 16       yices
 ============  ====================  =============  ===========  ============
 
-The bounded tasks leave the following open. Depth 40 holds the whole walk only
-up to LIM 28 at n = 16 and LIM 27 at n = 17, so the head count is proved for
-those limits alone, and order and bound for the part of a walk inside the
-depth. The nine-part head of n = 17 (weight 117) lies beyond every depth. A
-free bound is covered to depth 16 only, and only at n = 16. The unit proof is
-unbounded, but it rests on the enumerator properties, which are proved to
-these depths only. The two walk tasks differ in the cap alone, because the
-enumerator has no size parameter.
+The rank tasks leave the following open. A head is held in the harness as a
+mask of the parts 9 to 17, so the proof covers n of 17 and less, and longer
+codes are checked in simulation only. Reset is applied in the first cycle
+only, so a reset in the middle of a walk is not covered, and the asynchronous
+reset is taken as synchronous. The cap logic of the search unit lies outside
+the enumerator proof. The invariants read the enumerator's internal signals
+and tables by name, so a change of the enumerator's records makes the proof
+fail until the harness follows it. The unit proof rests on the enumerator
+properties as proved at n = 16. Two deliberate faults, each applied to a
+copy, made the rank proof fail: a heaviest-head table summed over 8 parts,
+which ends the walk at weight 108 at n = 17, and a rank of the nine-part head
+one too high in the harness.
 
-``hdo_grand_search_chk`` asserts each of these properties as a concurrent
-assertion, with H and G worked out for the n and LIM of each job, and the
-search unit testbench ran them in the simulator with every job passing. Its
-full walks at LIM 127 for n = 16 and 17, with the nine-part heads, and at
-LIM 64 for n = 256 check the order, the count and the walk length past the
-depth of the proofs.
+``hdo_grand_search_enum_chk`` asserts the rank of every head and the end of
+every walk in the simulator, from partition counts at any n, and
+``hdo_grand_search_chk`` asserts order, bound, count and walk length, with H
+and G worked out for the n and LIM of each job. The search unit testbench ran
+both with every job passing, including full walks at LIM 127 for n = 16 and
+17, with the nine-part heads, and at LIM 64 for n = 256.
 
-7.3 Mutants
+8.3 Mutants
 -----------
 
 The mutant table of the block, ``dv/mutants/grand_table.tsv``, holds 30 rows
@@ -1144,23 +1496,26 @@ compares the two netlists, and only when they differ runs eqy. eqy does not
 finish on the search units at full size, so a row there is proved only when
 the netlists are identical.
 
-8 Layout and netlist checks
+9 Layout and netlist checks
 ===========================
 
-8.1 Flow
+9.1 Flow
 --------
 
 ``make pnr`` takes the block whole at full size (NMAX = 256, RMAX = 32) after
 the decoder, with no reduced configuration. Synthesis reads
 ``syn/hdo_grand_top.sdc``, which has the decoder's clock, setup margin and
-port delays, with separate minimum and maximum delays on every port. The
+port delays, with separate minimum and maximum delays on every port. It runs
+at high effort and keeps the search enumerator (``hdo_grand_search_enum``) as
+a module of its own, built in place with the timing of the whole block, so
+that the equivalence proof can take it apart (section 9.4). The
 router lays the netlist out from ``pnr/grand/config.mk`` at the slow (WC) and
 fast (BC) corners, with the column memory as two 64 x 256 RAM macros, and
 with the decoder's hold margin and hook scripts. Each step also runs alone
 with ``TOP=hdo_grand_top`` (``make synth``, ``make layout``, ``make equiv``
 and ``make gate-test``).
 
-8.2 Netlist tests
+9.2 Netlist tests
 -----------------
 
 ``make gate-test`` runs two tests on the netlist of make synth in the
@@ -1193,93 +1548,118 @@ into the RTL hierarchy or cut results, and it fails on any other command. It
 measures no latency, because the search record that latency is timed from is
 inside the netlist.
 
-8.3 Results
+9.3 Results
 -----------
 
-The results of the following table were measured on the whole block, after
-the rework of the search enumerator that holds each level's table entries in
-flops. Layout ran with NUM_CORES = 4 on a machine shared with other runs.
+The results of the following table were measured on the whole block at
+release 1.0, in one run of ``make pnr`` with NUM_CORES = 4 on a machine
+shared with other runs.
 
 =====================  ===============================================  ================
 Check                  Result                                           Make target
 =====================  ===============================================  ================
-Synthesis              168,073 cells, 22,333 flops, 25,520 µm², worst   make synth
-                       slack +2.0 ps by the layout estimate and
-                       +7.7 ps with ideal clocks
-Routed design          181,901 cells and 2 macros, 47.4 % utilization   make layout
-                       of a 55,980 µm² core
-Setup slack, WC, BC    +149.9 ps and +763.9 ps, no negative path        make layout
-Hold slack, WC, BC     +65.5 ps and +16.8 ps, no negative path          make layout
-Routing                0 of 183,666 nets unrouted, 0 router DRC         make layout
+Synthesis              164,530 cells, 22,309 flops, 25,496 µm², worst   make synth
+                       slack +4.0 ps by the layout estimate and
+                       +54.7 ps with ideal clocks
+Routed design          178,518 cells and 2 macros, 47.6 % utilization   make layout
+                       of a 55,967 µm² core
+Setup slack, WC, BC    +186.7 ps and +770.9 ps, no negative path        make layout
+Hold slack, WC, BC     +57.3 ps and +17.5 ps, no negative path          make layout
+Routing                0 of 180,254 nets unrouted, 0 router DRC         make layout
                        violations
-Equivalence            No verdict (section 8.4)                         make equiv
+Equivalence            Pass, every step of the chain of section 9.4     make equiv
 Reset from X           Pass, every control output known in reset and    make gate-test
                        in the 64 cycles after it
 Netlist case           Pass, 80 of 80 results of directed_codes         make gate-test
                        (n = 16 to 256) equal to the model's
 =====================  ===============================================  ================
 
-The worst setup paths at WC start at the APB inputs (``psel`` and
-``paddr``) and end in the register unit. Every path between flops, the
-search enumerator's loop among them, has more slack. Layout took 8.2 minutes,
-synthesis under a minute and both netlist tests 20 s.
+At the default effort the same text gave +4.0 ps by the layout estimate but
+−50.9 ps with ideal clocks, on paths from high fan-out copies of the
+enumerator's level records, after a change of the ID constant alone. The
+high effort build was kept because both figures are then positive. Synthesis
+took 3.2 minutes, layout 6.0 minutes, the five steps of the proof 8.4
+minutes and both netlist tests 15 s.
 
-8.4 Equivalence
+9.4 Equivalence
 ---------------
 
-``make equiv`` has given no verdict on this block, so it fails. The flat
-reference is larger than the checker's default limit, because the search
-enumerator's constant tables are read as wide multiplexers, and the job raises
-the limit. A run on the synthesized netlist without a reset ended with no
-answer after 1,800 s, at a peak of 13.4 GB, finding no relation between the
-registers of the two designs. The job now starts the proof after 4 cycles with
-``rst_n`` low. Four runs of it on the routed netlist were stopped after 1 to
-21 minutes with no answer, when the machine that they shared with other runs
-ran short of memory. The proof needs about 16 GB free, and tools/README.rst
-gives the settings and the checker's answers. Whether the netlist is
-equivalent to the RTL is therefore open, and only the netlist tests of section
-8.2 relate the two.
+A proof of the whole block against its RTL in one job is out of reach. The
+flat reference of the block has a size of 232,175,556, because the search
+enumerator's constant tables are read at many places as wide multiplexers,
+and with the checker's limit raised a run gave no answer after 30 minutes at
+13.4 GB. Synthesis therefore keeps the enumerator as a module of its own, and
+``make equiv`` proves the routed netlist in the five steps of the following
+table. Each step must pass, and an undecided step fails.
 
-9 What was not run
-==================
+====  ==========================================  ==========================  ==========
+Step  Golden against candidate                    Mode                        Result
+====  ==========================================  ==========================  ==========
+1     Enumerator synthesized alone, with its own  (a synthesis run, not a     Built
+      stages                                      proof)
+2     Enumerator RTL against the netlist of       Replace, 4 reset cycles,    Pass, 164 s
+      step 1, size limit raised to 2^30           registers free
+3     Netlist of step 1 against the enumerator    Strict, register by         Pass, 20 s
+      module in the block's netlist               register
+4     Block RTL against the block's netlist,      Replace, 4 reset cycles,    Pass, 211 s
+      the enumerator a black box in both          registers free
+5     Block's synthesized netlist against the     Strict, register by         Pass, 6 s
+      routed netlist, physical cells left out     register
+====  ==========================================  ==========================  ==========
 
-9.1 Checks not run
-------------------
+Steps 2 and 3 show that the enumerator of the block's netlist acts, after
+four cycles of its reset, as the RTL enumerator does after its reset. Step 4
+shows that the rest of the block agrees when both hold the same enumerator,
+whose outputs the checker leaves free. The enumerator's reset is the block's
+synchronized reset, which is low for at least the four cycles of step 4 and
+the two synchronizer cycles after them, so the reset of step 2 holds inside
+the block. Step 5 ties the routed netlist to the synthesized one, flop by
+flop. Together they show that the routed netlist is equivalent to the RTL
+from a reset of four cycles. The checker looks for no glitch on clocks and
+resets (``control_rule: off``), takes the reference's unknown values as free
+for the golden, and compares the RAM macros at their pins only. A proof of
+the enumerator inside the block's netlist against its RTL directly, guided by
+the stages of the whole block, gave no answer within 1,800 s, because those
+stages name the enumerator by its path in the flat design, so step 3 goes
+through the netlist of step 1.
+
+10 What was not run
+===================
+
+10.1 Checks not run
+-------------------
 
 ``make lint``, ``make elab``, ``make test``, ``make coverage``, the two proof
 files of the block, the mutant table, ``make synth``, ``make layout`` at the WC
 and BC corners and ``make gate-test`` were run on the block, with the results
-of sections 6 to 8. ``make equiv`` was run and gave no verdict (section 9.2).
-The following checks were not run, or were run in part only.
+of sections 7 to 9, and ``make equiv`` passed every step of its chain
+(section 9.4). The following checks were not run, or were run in part only.
 
 * Mutants. Two rows are waived with reasons and one is proved equivalent by
-  identical netlists rather than by eqy (section 7.3).
+  identical netlists rather than by eqy (section 8.3).
 * Proofs. The job flow proof is unbounded, but it covers the sequencer and the
   result unit alone, at 16 positions, and leaves out a reset after the first
   cycle, the register decoding of CONTROL, the column memory and the codeword
-  contents. The enumerator proofs are bounded, at depth 40 for one walk at
-  n = 16 and 17, and at depth 16 for a free bound at n = 16 only. Depth 40
-  holds the whole walk only up to LIM 28 at n = 16 and LIM 27 at n = 17, so
-  the head count, and the order and length of a whole walk, are proved for
-  those limits alone. No proof reaches the nine-part head. The unbounded
-  search unit proof rests on the enumerator properties at these depths. No
-  proof covers the ingest, ranking, gather, register or column memory units.
-  Past the depths, the order, count and walk length are checked by the
-  assertions of ``hdo_grand_search_chk`` in simulation only (section 7.2).
+  contents. The enumerator proofs are unbounded but hold at n = 16 and 17
+  only, from a reset in the first cycle, with the cap taken as min(n, LIM).
+  Longer codes and a reset in mid-walk are checked by the assertions of
+  ``hdo_grand_search_enum_chk`` and ``hdo_grand_search_chk`` in simulation
+  only (section 8.2). No proof covers the ingest, ranking, gather, register
+  or column memory units.
+* Equivalence. The routed netlist is proved through the synthesized netlist
+  and in parts, from a reset of four cycles, with no check for glitches on
+  clocks and resets (section 9.4).
 * Coverage of the search unit testbench, whose build under coverage is too
-  slow (section 6.4).
+  slow (section 7.4).
 * The top-level cases in four states. They start the design from two-state
   values, and only the netlist tests run four states.
 * ``make test-verilator`` on every folder. The Verilator runs of
   ``make coverage`` cover the top-level cases, and the search unit testbench
   was built and passed in Verilator once, in a build of 27 minutes.
 
-9.2 Known issues and limits
----------------------------
+10.2 Known issues and limits
+----------------------------
 
-* ``make equiv`` gives no verdict on the routed netlist, so it fails, and
-  whether the netlist equals the RTL is open (section 8.4). Only the netlist
-  tests relate the two.
 * directed_late_head fails its latency limit. H of section 5.6 of the
   specification counts the heads of weight below LW, but a result with an
   empty tail is reached only after the heads of weight LW that come before its
@@ -1303,7 +1683,7 @@ The following checks were not run, or were run in part only.
   use the A forms, so either outcome passes.
 * The assertion known_outputs of the port checker acts only in a four-state
   run. The top-level cases start the design from two-state values, so it acts
-  only in the netlist tests of section 8.2.
+  only in the netlist tests of section 9.2.
 * ``irq`` is checked only where a case gives ``IRQ``, results lost to a reset
   are not compared, and outside ``RSTW`` no APB transfer is in progress when
   ``rst_n`` asserts.

@@ -76,7 +76,10 @@ the stock OpenROAD flow, proves the routed netlist equal to the RTL
 (`make equiv`) and runs the synthesized netlist in the simulator from X
 (`make gate-test`). The decoder's settings are in pnr/config.mk with the
 constraints syn/hdo_top.sdc, and the ORBGRAND block's in pnr/grand/config.mk
-with syn/hdo_grand_top.sdc. On eight cores the decoder's run took 10.2 minutes.
+with syn/hdo_grand_top.sdc. On eight cores the decoder's run took 10.2 minutes,
+and the ORBGRAND block's took 17.9 minutes with four layout cores on a machine
+shared with other runs. The ORBGRAND block's routed netlist is proved in parts
+through its synthesized netlist (doc/grand_verification.rst section 9.4).
 
 The other targets are `make test-verilator`, `make accept`,
 `make accept-ml`, `make sizing`, `make formal`, `make synth` (optionally
@@ -191,8 +194,8 @@ whose syndrome is zero, or abandons the frame at a logistic-weight limit (LIM)
 given with each frame. It needs only the parity-check matrix, so any code that
 fits can be loaded into one of its two slots. The search tests one head (the
 part of a guess at ranks 9 and up) a cycle together with all 256 tails (ranks
-1 to 8), in weight-major head order. This is release 0.1, which the ID
-register reports as 0x48444701.
+1 to 8), in weight-major head order. This is release 1.0, which the ID
+register reports as 0x48444710.
 
 The block shares the decoder's input lane format, reset scheme, register
 conventions and result-stream style, and has a top of its own,
@@ -251,34 +254,34 @@ computes for every frame.
 | Latency, n of 16, 24 and 127 (no target) | | at most 27, 31 and 58 cycles over H | make test |
 | Search rate | One head a cycle | 3,126 heads in 3,134 cycles, abandoned at LIM = 64 | make test (search unit test) |
 | Golay frame errors, 3 dB, LIM = 64, 20,000 frames (no limit) | | 269 against 231 for exhaustive ML (1.165), in the model | make cases |
-| Worst setup slack after synthesis | ≥ 0 ps | +2.0 ps by the layout estimate, +7.7 ps with ideal clocks | make synth TOP=hdo_grand_top |
-| Cells, flops and area after synthesis | | 168,073 cells, 22,333 flops, 25,520 µm² | make synth TOP=hdo_grand_top |
-| Worst setup slack, routed, WC and BC | ≥ 0 ps | +149.9 ps and +763.9 ps | make pnr |
-| Worst hold slack, routed, WC and BC | ≥ 0 ps | +65.5 ps and +16.8 ps | make pnr |
-| Routing | Every net, no DRC violation | 0 of 183,666 nets unrouted, 0 router DRC violations, 181,901 cells and 2 macros, 47.4 % utilization | make pnr |
-| Routed netlist against the RTL | Proved equal | No verdict | make pnr (make equiv TOP=hdo_grand_top) |
+| Worst setup slack after synthesis | ≥ 0 ps | +4.0 ps by the layout estimate, +54.7 ps with ideal clocks | make synth TOP=hdo_grand_top |
+| Cells, flops and area after synthesis | | 164,530 cells, 22,309 flops, 25,496 µm² | make synth TOP=hdo_grand_top |
+| Worst setup slack, routed, WC and BC | ≥ 0 ps | +186.7 ps and +770.9 ps | make pnr |
+| Worst hold slack, routed, WC and BC | ≥ 0 ps | +57.3 ps and +17.5 ps | make pnr |
+| Routing | Every net, no DRC violation | 0 of 180,254 nets unrouted, 0 router DRC violations, 178,518 cells and 2 macros, 47.6 % utilization | make pnr |
+| Routed netlist against the RTL | Proved equal | Equivalent after reset, by a chain of five proofs through the synthesized netlist, with the search enumerator proved apart | make pnr (make equiv TOP=hdo_grand_top) |
 | Synthesized netlist, ``directed_codes`` with backpressure | Passes | 80 of 80 results | make pnr (make gate-test TOP=hdo_grand_top) |
 | Synthesized netlist from X | Every control output known out of reset | Known from reset on | make pnr (make gate-test TOP=hdo_grand_top) |
 | Line and branch coverage | ≥ 90 % | 99.9 % of lines, 99.6 % of branches, 88 points excluded with reasons | make coverage |
 | Cover points of the test plan | All | 35 of 35 | make coverage |
-| Proofs at n = 16, r = 4 (and n = 17) | Order, count, syndromes, jobs | Job flow unbounded; search syndromes and records unbounded; head order and bound to depth 16 with a free bound; whole walk and head count to LIM 28 at n = 16 and LIM 27 at n = 17 | make formal |
+| Proofs at n = 16, r = 4 (and n = 17) | Order, count, syndromes, jobs | Job flow unbounded; search syndromes and records unbounded; enumerator unbounded at n = 16 and 17 for every LIM up to 127, nine-part heads included: each head's rank equals the heads emitted before it, every head below the bound is emitted, the head count and the walk length | make formal |
 | Mutants | 30 drawn over the block's units, at most 2 waived | 27 killed, 1 proved equivalent (identical elaborated netlists), 2 waived (30 rows) | make mutants |
 
 ### 6.4 Known issues
 
 The known issues of the block are listed in the following table. None of them
-is a data corruption or a hang. The block is not released, and its ID register
-gives release 0.1.
+is a data corruption or a hang.
 
 | Issue | Reason |
 |---|---|
 | The latency target of 200 + H is missed when the result has an empty tail and its head comes late in its weight (``directed_late_head``, listed in dv/known_failures.txt) | H leaves out the heads of the result's own weight that precede its head. They are guesses ahead of the result in the specified order, so a search of one head a cycle must test them |
-| The routed netlist is not proved equal to the RTL | The search's constant tables give a flat reference of 232,175,556, over the checker's default limit, and with the limit raised the checker gave no answer after 30 minutes at 13.4 GB |
-| The enumerator's whole walk and head count are proved only up to LIM 28 at n = 16 and LIM 27 at n = 17, and no proof reaches the nine-part head | Induction on the enumerator gave no verdict; the simulation assertions check every walk of every test |
-| Synthesis meets with +2.0 ps by the layout estimate | The routed block meets with +149.9 ps at WC |
-| Hold slack at BC is +16.8 ps, with the RAM macros timed from their one Liberty corner | As for the decoder |
+| The routed netlist is proved equal to the RTL through the synthesized netlist and in parts, not in one proof, with glitches on clock and reset not looked for | The search enumerator's constant tables give a flat reference of the whole block of 232,175,556, over the checker's limit, so synthesis keeps the enumerator apart and each part is proved alone (doc/grand_verification.rst section 9.4) |
+| The enumerator proof holds at n = 16 and 17 only, from a reset in the first cycle | Its harness holds a head as a mask of the parts 9 to 17; longer codes and a reset in mid-walk are checked by the simulation assertions only |
+| Synthesis meets with +4.0 ps by the layout estimate, at high effort | At the default effort the ideal-clock slack fell to −50.9 ps after a change of one constant; the routed block meets with +186.7 ps at WC |
+| Hold slack at BC is +17.5 ps, with the RAM macros timed from their one Liberty corner | As for the decoder |
 | The search unit holds about half of the block's cells | The enumerator keeps every table entry its one-cycle loop reads in flops, which closed the loop's timing |
 | One line and two branch arms of ranking and ingest are not covered | They need a job of one row (n ≤ 8), which the slot check refuses |
+| Five clauses of the specification are not exercised by a test and five only in part, among them ``pprot``, the 32-bit counter wrap and the order of a clearing write against an event | They are out of reach of the case commands or of simulation time (doc/grand_verification.rst section 6) |
 | The search unit testbench is not run under coverage | Its build with coverage did not finish in reasonable time; the search's figures come from the top-level cases |
 | The latency start point is the record handshake between the search and the result unit | No port shows the end of the older job's search, so the testbench reads that top-level net |
 | The block's ingest and register files repeat the structure of the decoder's (hold register, admission, frame state, byte merge, APB response) | Sharing them would change decoder files, which keep their behavior and netlist |
