@@ -1370,3 +1370,11 @@ The model tests of ``make test`` cover the GMD rule, and ``make accept-ml``
 was run on the release model. No DRC or LVS deck beyond the router's own
 check was run, and the ranking proof covers job lengths 1 to 4 only
 (section 6.2).
+
+The testbench checks an erroring register read (RE) for PSLVERR only and does
+not compare its read data with the zero that an unmapped read returns. The
+testbench is kept as released.
+
+The ORBGRAND block (``hdo_grand_top``) has a verification document of its own,
+hdo_grand verification, whose section 10 lists what was run on its release
+1.0 and what was not.

@@ -180,6 +180,7 @@ of them is a data corruption or a hang.
 | GMD seldom certifies between 1 and 5 dB, even on the frame's largest magnitude | At the quantizer scale the largest magnitude is at or near 31 in most frames; the GMD cases add frames at 7 to 13 dB so that the stop path is exercised |
 | The near-ML figure depends on the ML tie rule | Counting every tie against the sent word as an ML success gives 234 errors and a ratio of 1.068 |
 | ``abort_sweep`` and ``abort_ecc_commit`` accept either the decoded or the aborted result for jobs near the abort | Which jobs an abort reaches depends on timing that the ports do not show; ``abort_stages`` checks the stage-controlled aborts exactly |
+| The testbench checks an erroring register read (RE) for PSLVERR only, not for the zero data that an unmapped read returns | The decoder's testbench is kept as released; the ORBGRAND block's testbench, which grew from it, checks both |
 
 ## 6 ORBGRAND block
 
