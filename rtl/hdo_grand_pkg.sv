@@ -33,7 +33,6 @@ package hdo_grand_pkg;
   localparam int HW_W = 5;
   localparam int R_W = 6;
   localparam int GRAND_TUSER_W = 17;
-  localparam int GRAND_BEATS_MAX = 32;
   localparam int GRAND_ROW_W = 5;
   localparam int GRAND_RESULT_BEATS = 5;
 
