@@ -541,7 +541,7 @@ else
 	  mkdir -p $(EQUIV_DIR)/$(unit); \
 	  $(MAKE) --no-print-directory synth TOP=$(unit) BUILD=$(EQUIV_DIR)/$(unit) \
 	    > $(EQUIV_DIR)/$(unit)/synth.log 2>&1 \
-	    || echo "equiv $(unit): FAIL: synthesis of the unit alone, see $(EQUIV_DIR)/$(unit)/synth.log"; \
+	    || { echo "equiv $(unit): FAIL: synthesis of the unit alone, see $(EQUIV_DIR)/$(unit)/synth.log"; failed=1; }; \
 	  $(call eq_run,$(EQUIV_DIR)/$(unit)/rtl,$(unit),$(RTL_LIST),$(SYN_DEFINES), \
 	    $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(call unit_netlist,$(unit)),$(call unit_netlist_dir,$(unit))/stages, \
 	    ,$(EQUIV_TIMEOUT)) || failed=1; \
