@@ -78,8 +78,10 @@ eq_net_run = python3 tools/equiv_run.py --dir $(1) --top $(2) $(addprefix --lib 
   $(addprefix --ignore-cell ,$(6)) --timeout $(7) --threads $(SYN_THREADS) --label "$(8)"
 
 # Without the reset the checker finds no relation between the registers of the
-# ORBGRAND block and gives no answer, so its proofs start after 4 cycles of
+# ORBGRAND block and gives no answer, so its proofs start after a reset: the
+# block after 2 cycles, the least that the specification allows, and the
+# enumerator after 1, since a proof after k cycles holds for every longer
 # reset. The reference of the search enumerator, whose constant tables are
 # read at many places, is over the checker's default size of 2^27.
-EQ_OPTIONS_hdo_grand_top             := --reset rst_n=0 --reset-cycles 4
-EQ_OPTIONS_hdo_grand_search_enum     := --max-size 1073741824 --reset rst_n=0 --reset-cycles 4
+EQ_OPTIONS_hdo_grand_top             := --reset rst_n=0 --reset-cycles 2
+EQ_OPTIONS_hdo_grand_search_enum     := --max-size 1073741824 --reset rst_n=0 --reset-cycles 1
