@@ -177,9 +177,10 @@ offered in that cycle is not taken, no record is produced for a job inside, and
 a waiting record is dropped, because the sequencer makes the aborted result.
 The search takes no token in reset or in the first cycle after it.
 
-The search spends one cycle on every head it emits. A weight that has no head
-below the top of the cap (weights 1 to 8 at any n, and a few others when
-min(n, LIM) is below 127) also costs one cycle, and the enumerator stops at the
+The search spends one cycle on every head it emits. The enumerator goes from
+the empty head straight to weight 9, so weights 1 to 8 cost nothing, but a
+weight from 9 up that has no head below the top of the cap (a few when
+min(n, LIM) is below 127) costs one cycle, and the enumerator stops at the
 heaviest head that the cap allows. After the last head the record follows 8
 cycles later, and a matched bound stops the enumerator about 7 heads after the
 match, which is the lag of section 4.3.

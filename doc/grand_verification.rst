@@ -1578,8 +1578,12 @@ At the default effort the same text gave +4.0 ps by the layout estimate but
 −50.9 ps with ideal clocks, on paths from high fan-out copies of the
 enumerator's level records, after a change of the ID constant alone. The
 high effort build was kept because both figures are then positive. Synthesis
-took 3.2 minutes, layout 6.0 minutes, the five steps of the proof 8.4
-minutes and both netlist tests 15 s.
+took 3.2 minutes, layout 6.0 minutes, the proof 8.4 minutes and both netlist
+tests 15 s. That run proved the block after 4 reset cycles. ``make equiv`` was
+then run again on the same netlists with the reset cycles of section 9.4 and
+passed in 7.6 minutes, with the times of its table. Its RTL is that of the
+release, which differs from the synthesized text only by an unused constant
+removed from the package.
 
 9.4 Equivalence
 ---------------
@@ -1597,31 +1601,45 @@ Step  Golden against candidate                    Mode                        Re
 ====  ==========================================  ==========================  ==========
 1     Enumerator synthesized alone, with its own  (a synthesis run, not a     Built
       stages                                      proof)
-2     Enumerator RTL against the netlist of       Replace, 4 reset cycles,    Pass, 164 s
+2     Enumerator RTL against the netlist of       Replace, 1 reset cycle,     Pass, 125 s
       step 1, size limit raised to 2^30           registers free
-3     Netlist of step 1 against the enumerator    Strict, register by         Pass, 20 s
+3     Netlist of step 1 against the enumerator    Strict, register by         Pass, 18 s 
       module in the block's netlist               register
-4     Block RTL against the block's netlist,      Replace, 4 reset cycles,    Pass, 211 s
+4     Block RTL against the block's netlist,      Replace, 2 reset cycles,    Pass, 235 s
       the enumerator a black box in both          registers free
-5     Block's synthesized netlist against the     Strict, register by         Pass, 6 s
-      routed netlist, physical cells left out     register
+5     Block's synthesized netlist against the     Strict, register by         Pass, 5 s  
+      routed netlist                              register
 ====  ==========================================  ==========================  ==========
 
-Steps 2 and 3 show that the enumerator of the block's netlist acts, after
-four cycles of its reset, as the RTL enumerator does after its reset. Step 4
-shows that the rest of the block agrees when both hold the same enumerator,
-whose outputs the checker leaves free. The enumerator's reset is the block's
-synchronized reset, which is low for at least the four cycles of step 4 and
-the two synchronizer cycles after them, so the reset of step 2 holds inside
-the block. Step 5 ties the routed netlist to the synthesized one, flop by
-flop. Together they show that the routed netlist is equivalent to the RTL
-from a reset of four cycles. The checker looks for no glitch on clocks and
-resets (``control_rule: off``), takes the reference's unknown values as free
-for the golden, and compares the RAM macros at their pins only. A proof of
-the enumerator inside the block's netlist against its RTL directly, guided by
-the stages of the whole block, gave no answer within 1,800 s, because those
-stages name the enumerator by its path in the flat design, so step 3 goes
-through the netlist of step 1.
+The claim of each replace step is one way: after the reset, every behavior of
+the netlist is one that the RTL shows from some power-up state of its
+registers that no reset sets (1,786 flops of the block, such as the result
+FIFO entries and the syndrome banks). A proof after k reset cycles holds for
+every longer reset, because ``rst_n`` stays free afterwards, so step 4 covers
+the two cycles that the specification asks for and step 2 any reset at all.
+Steps 2 and 3 show that the enumerator of the block's netlist acts as the RTL
+enumerator does after its reset. Step 4 shows that the rest of the block
+agrees when both hold the same enumerator, whose outputs the checker leaves
+free in every cycle while it compares the enumerator's inputs, its reset pin
+among them. One link is argued from the RTL and not proved: the enumerator's
+registers that no reset sets load only on ``start`` or while running, and
+both are held low while the block is in reset, so the power-up state that
+step 2 chooses for the RTL enumerator can occur inside the block. Step 5 ties
+the routed netlist to the synthesized one, flop by flop. The routed netlist
+has 736 flops fewer than the synthesized one: copies of the enumerator's
+level records whose outputs nothing reads, which layout removed, and which
+step 5 leaves unpaired.
+
+The checker looks for no glitch on clocks and resets (``control_rule: off``).
+An unknown value of the RTL (1,026 of them, from case statements without a
+default) passes only where it cannot reach a compared point. The RAM macros
+are compared at their pins only, and the proof reads the macro branch of the
+RAM wrapper, which only the netlist tests of section 9.2 run. The stages of
+the whole block do not fit the boxed design of step 4, so that step runs
+without their guidance. A proof of the enumerator inside the block's netlist
+against its RTL directly, guided by the stages of the whole block, gave no
+answer within 1,800 s, because those stages name the enumerator by its path
+in the flat design, so step 3 goes through the netlist of step 1.
 
 10 What was not run
 ===================
@@ -1647,8 +1665,9 @@ of sections 7 to 9, and ``make equiv`` passed every step of its chain
   only (section 8.2). No proof covers the ingest, ranking, gather, register
   or column memory units.
 * Equivalence. The routed netlist is proved through the synthesized netlist
-  and in parts, from a reset of four cycles, with no check for glitches on
-  clocks and resets (section 9.4).
+  and in parts, one way, from a reset of two cycles or more, with no check
+  for glitches on clocks and resets, and one link between the enumerator's
+  proof and the block's is argued from the RTL (section 9.4).
 * Coverage of the search unit testbench, whose build under coverage is too
   slow (section 7.4).
 * The top-level cases in four states. They start the design from two-state

@@ -260,7 +260,7 @@ computes for every frame.
 | Worst setup slack, routed, WC and BC | ≥ 0 ps | +186.7 ps and +770.9 ps | make pnr |
 | Worst hold slack, routed, WC and BC | ≥ 0 ps | +57.3 ps and +17.5 ps | make pnr |
 | Routing | Every net, no DRC violation | 0 of 180,254 nets unrouted, 0 router DRC violations, 178,518 cells and 2 macros, 47.6 % utilization | make pnr |
-| Routed netlist against the RTL | Proved equal | Equivalent after reset, by a chain of five proofs through the synthesized netlist, with the search enumerator proved apart | make pnr (make equiv TOP=hdo_grand_top) |
+| Routed netlist against the RTL | Proved equal | Proved equivalent one way, after a reset of 2 cycles or more: every behavior of the routed netlist is one of the RTL's, by a chain of proofs through the synthesized netlist with the search enumerator proved apart | make pnr (make equiv TOP=hdo_grand_top) |
 | Synthesized netlist, ``directed_codes`` with backpressure | Passes | 80 of 80 results | make pnr (make gate-test TOP=hdo_grand_top) |
 | Synthesized netlist from X | Every control output known out of reset | Known from reset on | make pnr (make gate-test TOP=hdo_grand_top) |
 | Line and branch coverage | ≥ 90 % | 99.9 % of lines, 99.6 % of branches, 88 points excluded with reasons | make coverage |
@@ -276,9 +276,10 @@ is a data corruption or a hang.
 | Issue | Reason |
 |---|---|
 | The latency target of 200 + H is missed when the result has an empty tail and its head comes late in its weight (``directed_late_head``, listed in dv/known_failures.txt) | H leaves out the heads of the result's own weight that precede its head. They are guesses ahead of the result in the specified order, so a search of one head a cycle must test them |
-| The routed netlist is proved equal to the RTL through the synthesized netlist and in parts, not in one proof, with glitches on clock and reset not looked for | The search enumerator's constant tables give a flat reference of the whole block of 232,175,556, over the checker's limit, so synthesis keeps the enumerator apart and each part is proved alone (doc/grand_verification.rst section 9.4) |
+| The routed netlist is proved equivalent to the RTL, not equal: one way, from a reset of 2 cycles or more, in parts through the synthesized netlist, with one link between the parts argued from the RTL, no check for glitches on clock and reset nets, and the RAM macros compared at their pins | The search enumerator's constant tables give a flat reference of the whole block of 232,175,556, over the checker's limit, so synthesis keeps the enumerator apart and each part is proved alone (doc/grand_verification.rst section 9.4) |
 | The enumerator proof holds at n = 16 and 17 only, from a reset in the first cycle | Its harness holds a head as a mask of the parts 9 to 17; longer codes and a reset in mid-walk are checked by the simulation assertions only |
-| Synthesis meets with +4.0 ps by the layout estimate, at high effort | At the default effort the ideal-clock slack fell to −50.9 ps after a change of one constant; the routed block meets with +186.7 ps at WC |
+| Synthesis meets with +4.0 ps by the layout estimate, at high effort | At the default effort the ideal-clock slack fell to −50.9 ps after a change of one constant, on the enumerator loop, which starts at flops with fan-outs of 75 to 87; the worst path by the estimate is the context select of the search's column read. The routed block meets with +186.7 ps at WC |
+| The units name pipeline stages with both prefixes and suffixes, and the bank size and the slot count are derived or written in several places | Left as they are in the release, whose netlist is proved |
 | Hold slack at BC is +17.5 ps, with the RAM macros timed from their one Liberty corner | As for the decoder |
 | The search unit holds about half of the block's cells | The enumerator keeps every table entry its one-cycle loop reads in flops, which closed the loop's timing |
 | One line and two branch arms of ranking and ingest are not covered | They need a job of one row (n ≤ 8), which the slot check refuses |
