@@ -65,10 +65,11 @@ make -k lint test elab coverage mutants formal
 ```
 
 CI passes `JOBS=4` on a machine of eight cores or more and keeps the default of
-two jobs elsewhere. Every target covers both blocks. On a clean clone with four
-jobs on an eight-core machine that other runs shared, it took 38 minutes. The
-three joins of the ranking proof, added after that run, took about 1 minute
-alone.
+two jobs elsewhere. Every target covers both blocks. On a clean clone of the
+release, held to two cores of an eight-core machine that other runs shared, it
+took 52 minutes with two jobs. An earlier commit, which differs in one checker
+of the ORBGRAND block's file list and in documents, took 41 minutes with four
+jobs on all eight cores.
 
 A release also passes `make pnr`, which runs outside CI. For each block it
 synthesizes the whole block, lays it out at full size with its RAM macros by
