@@ -103,32 +103,23 @@ def quoted(items):
 def write_job(args, work):
     if args.golden_netlist:
         # Two netlists of the same cells, register by register
-        lines = [
-            f"input_paths:",
-            f"  - ['inputs/golden.v']",
-            f"  - ['inputs/netlist.v']",
-            f"verilog_design1_top: '{args.top}'",
-            f"verilog_design2_top: '{args.top}'",
-            f"liberty_files: {quoted(os.path.abspath(lib) for lib in args.lib)}",
-            f"mode: strict",
-            f"clock: {quoted(args.clock)}",
-        ]
+        designs = ["['inputs/golden.v']", "['inputs/netlist.v']"]
+        claim = ["mode: strict"]
+        hints = []
     else:
         boxes = "inputs/ref.v.boxes"
-        lines = [
-            f"input_paths:",
-            f"  - ['inputs/ref.v', '{boxes}']",
-            f"  - ['inputs/netlist.v', '{boxes}']",
-            f"verilog_design1_top: '{args.top}'",
-            f"verilog_design2_top: '{args.top}'",
-            f"liberty_files: {quoted(os.path.abspath(lib) for lib in args.lib)}",
-            f"mode: replace",
-            f"golden_x: free",
-            f"coarse_cells: true",
-            f"clock: {quoted(args.clock)}",
-            f"hints: ['inputs/stages']",
-        ]
-    lines += [
+        designs = [f"['inputs/ref.v', '{boxes}']", f"['inputs/netlist.v', '{boxes}']"]
+        claim = ["mode: replace", "golden_x: free", "coarse_cells: true"]
+        hints = ["hints: ['inputs/stages']"]
+    lines = [
+        f"input_paths:",
+        *(f"  - {design}" for design in designs),
+        f"verilog_design1_top: '{args.top}'",
+        f"verilog_design2_top: '{args.top}'",
+        f"liberty_files: {quoted(os.path.abspath(lib) for lib in args.lib)}",
+        *claim,
+        f"clock: {quoted(args.clock)}",
+        *hints,
         f"report_json: 'report.json'",
         f"log_file: 'eqcheck.log'",
         f"threads: {args.threads}",
