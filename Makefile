@@ -501,10 +501,6 @@ EQUIV_DIR        := $(BUILD)/equiv/$(TOP)
 EQUIV_NETLIST    ?= $(LAYOUT_DIR)/results/asap7/$(TOP)/base/6_final.v
 EQUIV_STAGES     ?= $(NETLIST_DIR)/stages
 EQUIV_SYNTH      ?= $(NETLIST_DIR)/$(TOP).v
-
-# Netlist of a unit synthesized alone for the proof
-unit_netlist_dir = $(EQUIV_DIR)/$(1)/synth/$(1)
-unit_netlist     = $(call unit_netlist_dir,$(1))/$(1).v
 EQUIV_TIMEOUT    ?= 3600
 GATE_DIR         := $(BUILD)/gate/$(TOP)
 GATE_NETLIST     ?= $(NETLIST_DIR)/$(TOP).v
@@ -516,6 +512,10 @@ GATE_RUN_hdo_grand_top := dv/gate/grand_gate.f tb_grand_gate_reset tb_grand_gate
                           grand/directed_codes
 GATE_LIST        := $(word 1,$(GATE_RUN_$(TOP)))
 GATE_CASE        ?= $(word 4,$(GATE_RUN_$(TOP)))
+
+# Netlist of a unit synthesized alone for the proof
+unit_netlist_dir = $(EQUIV_DIR)/$(1)/synth/$(1)
+unit_netlist     = $(call unit_netlist_dir,$(1))/$(1).v
 
 # Layout adds cells with no logic, which the proof leaves out
 PHYSICAL_CELLS := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R \
@@ -536,12 +536,13 @@ ifeq ($(SYN_KEEP),)
 	  $(EQUIV_NETLIST),$(EQUIV_STAGES),$(PHYSICAL_CELLS),$(EQUIV_TIMEOUT))
 else
 	@if [ ! -e $(EQUIV_SYNTH) ]; then echo "equiv: FAIL: $(EQUIV_SYNTH) not found, run make synth first"; exit 1; fi
-	@failed=0; \
-	$(foreach unit,$(SYN_KEEP), \
+	@$(foreach unit,$(SYN_KEEP), \
 	  mkdir -p $(EQUIV_DIR)/$(unit); \
 	  $(MAKE) --no-print-directory synth TOP=$(unit) BUILD=$(EQUIV_DIR)/$(unit) \
 	    > $(EQUIV_DIR)/$(unit)/synth.log 2>&1 \
-	    || { echo "equiv $(unit): FAIL: synthesis of the unit alone, see $(EQUIV_DIR)/$(unit)/synth.log"; failed=1; }; \
+	    || { echo "equiv $(unit): FAIL: synthesis of the unit alone, see $(EQUIV_DIR)/$(unit)/synth.log"; exit 1; };)
+	@failed=0; \
+	$(foreach unit,$(SYN_KEEP), \
 	  $(call eq_run,$(EQUIV_DIR)/$(unit)/rtl,$(unit),$(RTL_LIST),$(SYN_DEFINES), \
 	    $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(call unit_netlist,$(unit)),$(call unit_netlist_dir,$(unit))/stages, \
 	    ,$(EQUIV_TIMEOUT)) || failed=1; \
