@@ -24,6 +24,8 @@ module hdo_ram_sp #(
   localparam int SLOT_MACRO_BITS = 256;
   localparam int PATTERN_MACRO_WORDS = 256;
   localparam int PATTERN_MACRO_BITS = 128;
+  localparam int BANK_MACRO_WORDS = 256;
+  localparam int BANK_MACRO_BITS = 34;
 
   if (WORDS == SLOT_MACRO_WORDS && BITS <= SLOT_MACRO_BITS) begin : g_slot_macro
     logic [SLOT_MACRO_BITS-1:0] macro_wdata;
@@ -37,6 +39,16 @@ module hdo_ram_sp #(
         .addr_in(addr),
         .we_in  (we),
         .wd_in  (macro_wdata),
+        .clk    (clk),
+        .ce_in  (ce)
+    );
+  end else if (WORDS == BANK_MACRO_WORDS && BITS == BANK_MACRO_BITS) begin : g_bank_macro
+    // Exact fit, ahead of the wider pattern macro of the same depth
+    fakeram7_256x34 u_macro (
+        .rd_out (rdata),
+        .addr_in(addr),
+        .we_in  (we),
+        .wd_in  (wdata),
         .clk    (clk),
         .ce_in  (ce)
     );

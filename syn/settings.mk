@@ -21,3 +21,6 @@ SYN_MACRO_LIBS := \
 
 # Same cells as the platform leaves out for layout
 SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Macros of one block only, added to SYN_MACRO_LIBS for that block
+SYN_MACRO_LIBS_hdo_comb_top := $(SYN_LIB_DIR)/fakeram7_256x34.lib
