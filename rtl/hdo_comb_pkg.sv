@@ -102,8 +102,8 @@ package hdo_comb_pkg;
 
   // Reset values, T1..T7 and R0..R7 with index 0 in the low bits
   localparam comb_table_t COMB_TABLE_RESET = '{
-      threshold: {7'd54, 7'd36, 7'd24, 7'd16, 7'd10, 7'd6, 7'd3},
-      level: {7'd68, 7'd45, 7'd30, 7'd20, 7'd13, 7'd8, 7'd4, 7'd1}
+      threshold: {7'd43, 7'd29, 7'd21, 7'd15, 7'd11, 7'd7, 7'd4},
+      level: {7'd50, 7'd33, 7'd25, 7'd17, 7'd12, 7'd8, 7'd5, 7'd1}
   };
 
   // ---------------------------------------------------------------------------
@@ -121,19 +121,19 @@ package hdo_comb_pkg;
   // One token enters the pipeline a cycle at most. A token with beat clear
   // closes a packet cut by a start of frame and carries no data.
   typedef struct packed {
-    logic                   beat;
-    logic                   pass;
-    logic [BEAT_W-1:0]      data;
-    logic                   last;
-    logic [DOWN_W-1:0]      down;
-    comb_job_t              job;
-    logic [NB_W-1:0]        index;
-    logic                   read;
-    logic                   write;
-    logic                   first;
-    logic                   end_packet;
-    logic                   frame_error;
-    comb_copy_e             copy;
+    logic              beat;
+    logic              pass;
+    logic [BEAT_W-1:0] data;
+    logic              last;
+    logic [DOWN_W-1:0] down;
+    comb_job_t         job;
+    logic [NB_W-1:0]   index;
+    logic              read;
+    logic              write;
+    logic              first;
+    logic              end_packet;
+    logic              frame_error;
+    comb_copy_e        copy;
   } comb_token_t;
 
   // A packet as the commit queue keeps it

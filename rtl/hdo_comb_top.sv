@@ -17,11 +17,11 @@ module hdo_comb_top
     input  logic [COMB_TUSER_W-1:0] s_axis_tuser,
 
     // Soft values out, in the decoders' input format
-    output logic               m_axis_tvalid,
-    input  logic               m_axis_tready,
-    output logic [ BEAT_W-1:0] m_axis_tdata,
-    output logic               m_axis_tlast,
-    output logic [DOWN_W-1:0]  m_axis_tuser,
+    output logic              m_axis_tvalid,
+    input  logic              m_axis_tready,
+    output logic [BEAT_W-1:0] m_axis_tdata,
+    output logic              m_axis_tlast,
+    output logic [DOWN_W-1:0] m_axis_tuser,
 
     // Register interface
     input  logic                  psel,
@@ -55,37 +55,37 @@ module hdo_comb_top
   // Inter-unit nets
   // ---------------------------------------------------------------------------
   // admission, the acceptance of a token into the pipeline
-  logic                                          ingest_all_token_valid_s0;
-  comb_token_t                                   ingest_all_token_s0;
+  logic                             ingest_all_token_valid_s0;
+  comb_token_t                      ingest_all_token_s0;
 
   // entry file and interlock
-  comb_entry_t     [COMB_PROCS-1:0]              ctrl_ingest_entry;
-  logic            [COMB_PROCS-1:0]              ctrl_ingest_busy;
+  comb_entry_t    [ COMB_PROCS-1:0] ctrl_ingest_entry;
+  logic           [ COMB_PROCS-1:0] ctrl_ingest_busy;
 
   // output credits
-  logic                                          egress_ingest_pop;
+  logic                             egress_ingest_pop;
 
   // banks
-  logic            [   CODES_W-1:0]              store_merge_codes_s2;
-  logic            [    HALVES-1:0]              store_merge_parity_ok_s2;
-  logic                                          merge_store_write_s3;
-  logic                                          merge_store_bank_s3;
-  logic            [WORD_ADDR_W-1:0]             merge_store_addr_s3;
-  logic            [   CODES_W-1:0]              merge_store_codes_s3;
+  logic           [    CODES_W-1:0] store_merge_codes_s2;
+  logic           [     HALVES-1:0] store_merge_parity_ok_s2;
+  logic                             merge_store_write_s3;
+  logic                             merge_store_bank_s3;
+  logic           [WORD_ADDR_W-1:0] merge_store_addr_s3;
+  logic           [    CODES_W-1:0] merge_store_codes_s3;
 
   // quantizer table
-  comb_table_t                                   ctrl_merge_table;
+  comb_table_t                      ctrl_merge_table;
 
   // events and commits
-  logic            [    HALVES-1:0]              merge_ctrl_parity_fail_s2;
-  comb_parity_t                                  merge_ctrl_parity_s2;
-  logic                                          merge_ctrl_passed_s3;
-  logic                                          merge_ctrl_commit_valid_s4;
-  comb_commit_t                                  merge_ctrl_commit_s4;
+  logic           [     HALVES-1:0] merge_ctrl_parity_fail_s2;
+  comb_parity_t                     merge_ctrl_parity_s2;
+  logic                             merge_ctrl_passed_s3;
+  logic                             merge_ctrl_commit_valid_s4;
+  comb_commit_t                     merge_ctrl_commit_s4;
 
   // output FIFO
-  logic                                          merge_egress_push_s3;
-  comb_out_beat_t                                merge_egress_beat_s3;
+  logic                             merge_egress_push_s3;
+  comb_out_beat_t                   merge_egress_beat_s3;
 
   // ---------------------------------------------------------------------------
   // Input and admission

@@ -33,3 +33,10 @@ lint_off -rule VARHIDDEN -file "*" -match "*upper scope: 'PATTERNS'"
 // The last synchronizer stage is a clocked flop that drives the asynchronous
 // clear of the block, which is the purpose of the synchronizer.
 lint_off -rule SYNCASYNCNET -file "*rtl/hdo_reset_sync.sv"
+
+// ---------------------------------------------------------------------------
+// hdo_comb
+// ---------------------------------------------------------------------------
+// The package holds every size of the combining buffer, and a unit testbench
+// reads only some.
+lint_off -rule UNUSEDPARAM -file "*rtl/hdo_comb_pkg.sv"
