@@ -1,0 +1,142 @@
+// =============================================================================
+// hdo_comb_store.sv : combining buffer banks, read and write issue
+// =============================================================================
+
+module hdo_comb_store
+  import hdo_comb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic rst_n_ram,
+
+    // Read requests from admission, of which only the address fields are used
+    input logic        ingest_all_token_valid_s0,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input comb_token_t ingest_all_token_s0,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Read data
+    output logic [CODES_W-1:0] store_merge_codes_s2,
+    output logic [ HALVES-1:0] store_merge_parity_ok_s2,
+
+    // Write requests
+    input logic                   merge_store_write_s3,
+    input logic                   merge_store_bank_s3,
+    input logic [WORD_ADDR_W-1:0] merge_store_addr_s3,
+    input logic [    CODES_W-1:0] merge_store_codes_s3
+);
+
+  localparam int HALF_W = HALF_LANES * CODE_W;
+
+  // ---------------------------------------------------------------------------
+  // Requests
+  // ---------------------------------------------------------------------------
+  logic [ COMB_BANKS-1:0] read_issue_s0;
+  logic [ COMB_BANKS-1:0] write_issue_s3;
+  logic [WORD_ADDR_W-1:0] read_addr_s0;
+  logic [     WORD_W-1:0] write_word_s3;
+
+  assign read_addr_s0 = {ingest_all_token_s0.job.proc, ingest_all_token_s0.index[NB_W-1:1]};
+
+  always_comb begin
+    for (int bank = 0; bank < COMB_BANKS; bank++) begin
+      read_issue_s0[bank] = ingest_all_token_valid_s0 && ingest_all_token_s0.read &&
+          (ingest_all_token_s0.index[0] == bank[0]);
+      write_issue_s3[bank] = merge_store_write_s3 && (merge_store_bank_s3 == bank[0]);
+    end
+  end
+
+  // Whole word with fresh even parity per half
+  always_comb begin
+    write_word_s3[CODES_W-1:0] = merge_store_codes_s3;
+    for (int half = 0; half < HALVES; half++) begin
+      write_word_s3[CODES_W+half] = ^merge_store_codes_s3[half*HALF_W+:HALF_W];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RAM pins
+  // ---------------------------------------------------------------------------
+  // Every flop on a RAM pin is reset from rst_n_ram, synchronously, so an
+  // asynchronous reset never moves a pin between clock edges. Reads and
+  // writes of a bank fall in opposite phases, so the address is an AND-OR of
+  // the two requests. A collision is left visible on the pins for the checker
+  // instead of being resolved by priority.
+  logic [COMB_BANKS-1:0]                  bank_ce;
+  logic [COMB_BANKS-1:0]                  bank_we;
+  logic [COMB_BANKS-1:0][WORD_ADDR_W-1:0] bank_addr;
+  logic [COMB_BANKS-1:0][     WORD_W-1:0] bank_wdata;
+  logic [COMB_BANKS-1:0][     WORD_W-1:0] bank_rdata;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n_ram) begin
+      bank_ce   <= '0;
+      bank_we   <= '0;
+      bank_addr <= '0;
+    end else begin
+      for (int bank = 0; bank < COMB_BANKS; bank++) begin
+        bank_ce[bank] <= read_issue_s0[bank] || write_issue_s3[bank];
+        bank_we[bank] <= write_issue_s3[bank];
+        if (read_issue_s0[bank] || write_issue_s3[bank]) begin
+          bank_addr[bank] <= ({WORD_ADDR_W{read_issue_s0[bank]}} & read_addr_s0) |
+              ({WORD_ADDR_W{write_issue_s3[bank]}} & merge_store_addr_s3);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n_ram) begin
+      bank_wdata <= '0;
+    end else begin
+      for (int bank = 0; bank < COMB_BANKS; bank++) begin
+        if (write_issue_s3[bank]) begin
+          bank_wdata[bank] <= write_word_s3;
+        end
+      end
+    end
+  end
+
+  // Testbenches flip bits inside these models, so the names are fixed
+  for (genvar bank = 0; bank < COMB_BANKS; bank++) begin : g_bank
+    hdo_ram_sp #(
+        .WORDS(BANK_WORDS),
+        .BITS (WORD_W)
+    ) u_ram (
+        .clk  (clk),
+        .ce   (bank_ce[bank]),
+        .we   (bank_we[bank]),
+        .addr (bank_addr[bank]),
+        .wdata(bank_wdata[bank]),
+        .rdata(bank_rdata[bank])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read data and parity check
+  // ---------------------------------------------------------------------------
+  logic [COMB_BANKS-1:0] read_s1;
+  logic                  read_bank_s2;
+  logic [    WORD_W-1:0] read_word_s2;
+
+  assign read_s1 = bank_ce & ~bank_we;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_bank_s2 <= 1'b0;
+    end else if (|read_s1) begin
+      read_bank_s2 <= read_s1[1];
+    end
+  end
+
+  assign read_word_s2         = bank_rdata[read_bank_s2];
+  assign store_merge_codes_s2 = read_word_s2[CODES_W-1:0];
+
+  always_comb begin
+    for (int half = 0; half < HALVES; half++) begin
+      store_merge_parity_ok_s2[half] = !(^{read_word_s2[CODES_W+half],
+                                           read_word_s2[half*HALF_W+:HALF_W]});
+    end
+  end
+
+endmodule
