@@ -18,3 +18,6 @@ lint_off -rule SYNCASYNCNET -file "*dv/*" -match "*'tb_*.rst_n'"
 // The register testbench preloads counters by force and release just before a
 // wrap. The design build is linted without this waiver.
 lint_off -rule MULTIDRIVEN -file "*rtl/hdo_ctrl_regs.sv" -match "*count'*"
+
+// The combining buffer's control testbench preloads counters the same way.
+lint_off -rule MULTIDRIVEN -file "*rtl/hdo_comb_ctrl_regs.sv" -match "*count'*"
