@@ -161,6 +161,18 @@ package tb_top_pkg;
     result_t  results[$];
     string    error;
 
+    // Names that plusargs.txt may set, those of the decoder's cases unless a
+    // derived reader sets its own
+    protected string option_names[$] = '{
+        "seed",
+        "src_gap",
+        "sink_stall",
+        "watchdog",
+        "drain",
+        "max_latency",
+        "max_interval"
+    };
+
     function new(input string path);
       int slash;
       folder = path;
@@ -173,7 +185,7 @@ package tb_top_pkg;
     endfunction
 
     // Drop the comment and surrounding white space
-    local function string clean(input string text);
+    protected function string clean(input string text);
       int first;
       int last;
       for (int i = 0; i < text.len(); i++) begin
@@ -190,7 +202,7 @@ package tb_top_pkg;
       return text.substr(first, last);
     endfunction
 
-    local function void split(input string text, output string fields[$]);
+    protected function void split(input string text, output string fields[$]);
       int first;
       fields.delete();
       first = -1;
@@ -205,7 +217,7 @@ package tb_top_pkg;
     endfunction
 
     // Hexadecimal of at most 64 bits, digits only
-    local function bit parse_hex(input string text, output logic [63:0] value);
+    protected function bit parse_hex(input string text, output logic [63:0] value);
       value = '0;
       if (text.len() == 0 || text.len() > 16) return 0;
       for (int i = 0; i < text.len(); i++) begin
@@ -214,7 +226,7 @@ package tb_top_pkg;
       return $sscanf(text, "%h", value) == 1;
     endfunction
 
-    local function bit parse_fields(input string fields[$], output logic [63:0] value[4]);
+    protected function bit parse_fields(input string fields[$], output logic [63:0] value[4]);
       for (int i = 0; i < 4; i++) value[i] = '0;
       for (int i = 1; i < fields.size(); i++) begin
         if (i > 4) return 0;
@@ -224,7 +236,7 @@ package tb_top_pkg;
     endfunction
 
     // Open a case file, or record why it cannot be opened
-    local function int open_file(input string file);
+    protected function int open_file(input string file);
       int fd;
       fd = $fopen({folder, "/", file}, "r");
       if (fd == 0) error = {"cannot open ", folder, "/", file};
@@ -232,8 +244,8 @@ package tb_top_pkg;
     endfunction
 
     // Next line with content, cleaned and split; 0 at the end of the file
-    local function bit next_line(input int fd, inout int line, output string text,
-                                 output string field[$]);
+    protected function bit next_line(input int fd, inout int line, output string text,
+                                     output string field[$]);
       forever begin
         text = "";
         if ($fgets(text, fd) == 0) return 0;
@@ -245,7 +257,7 @@ package tb_top_pkg;
       end
     endfunction
 
-    local function bit set_error(input string file, input int line, input string text);
+    protected function bit set_error(input string file, input int line, input string text);
       if (error == "") error = $sformatf("%s line %0d: cannot parse '%s'", file, line, text);
       return 0;
     endfunction
@@ -502,18 +514,9 @@ package tb_top_pkg;
 
     // A misspelt limit must not pass as a check that was run
     local function bit known_option(input string option);
-      string names[7] = '{
-          "seed",
-          "src_gap",
-          "sink_stall",
-          "watchdog",
-          "drain",
-          "max_latency",
-          "max_interval"
-      };
       string prefix;
-      foreach (names[i]) begin
-        prefix = {"+", names[i], "="};
+      foreach (option_names[i]) begin
+        prefix = {"+", option_names[i], "="};
         if (option.len() > prefix.len() && option.substr(0, prefix.len() - 1) == prefix) return 1;
       end
       return 0;

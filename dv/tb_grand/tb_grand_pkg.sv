@@ -149,14 +149,28 @@ package tb_grand_pkg;
   class tb_grand_case;
     // Read by the testbench only, which the lint does not follow into classes
     /* verilator lint_off UNUSEDSIGNAL */
-    string         name;
+    string name;
     /* verilator lint_on UNUSEDSIGNAL */
-    string         folder;
-    string         options [$];
-    command_t      commands[$];
-    grand_beat_t   beats   [$];
-    grand_result_t results [$];
-    string         error;
+    string folder;
+    string options[$];
+    command_t commands[$];
+    grand_beat_t beats[$];
+    grand_result_t results[$];
+    string error;
+
+    // Names that plusargs.txt may set, those of the ORBGRAND cases unless a
+    // derived reader adds its own
+    protected
+    string
+    option_names[$] = '{
+        "seed",
+        "src_gap",
+        "sink_stall",
+        "watchdog",
+        "drain",
+        "max_latency_base",
+        "max_interval"
+    };
 
     function new(input string path);
       int cut;
@@ -169,13 +183,14 @@ package tb_grand_pkg;
       error = "";
     endfunction
 
-    local function void note(input string file, input case_line_t entry, input string why);
+    protected function void note(input string file, input case_line_t entry, input string why);
       if (error == "")
         error = $sformatf("%s line %0d: %s in '%s'", file, entry.line, why, entry.text);
     endfunction
 
     // Content lines of one file, comments and blank lines dropped
-    local function bit load(input string file, input bit optional, output case_line_t entries[$]);
+    protected function bit load(input string file, input bit optional,
+                                output case_line_t entries[$]);
       int         fd;
       int         hash;
       string      raw;
@@ -265,8 +280,8 @@ package tb_grand_pkg;
     endfunction
 
     // Fields 1 to count-1 of a line against their limits
-    local function bit numbers(input case_line_t entry, input longint unsigned limit[$],
-                               output longint unsigned value[FieldsMax]);
+    protected function bit numbers(input case_line_t entry, input longint unsigned limit[$],
+                                   output longint unsigned value[FieldsMax]);
       foreach (value[i]) value[i] = 0;
       if (entry.count != limit.size() + 1) return 0;
       foreach (limit[i]) if (!hex(entry.field[i+1], limit[i], value[i])) return 0;
@@ -467,15 +482,6 @@ package tb_grand_pkg;
     // plusargs.txt is optional, and a misspelt name must not pass as a check
     function bit read_plusargs();
       case_line_t entries[$];
-      string known[7] = '{
-          "seed",
-          "src_gap",
-          "sink_stall",
-          "watchdog",
-          "drain",
-          "max_latency_base",
-          "max_interval"
-      };
       string option;
       string option_name;
       int equals;
@@ -494,7 +500,7 @@ package tb_grand_pkg;
           found = 0;
           if (option.len() > 1 && option[0] == "+" && equals > 1) begin
             option_name = option.substr(1, equals - 1);
-            foreach (known[k]) found |= option_name == known[k];
+            foreach (option_names[k]) found |= option_name == option_names[k];
           end
           if (!found) begin
             note("plusargs.txt", entries[e], {"unknown option '", option, "'"});

@@ -1,0 +1,121 @@
+// =============================================================================
+// tb_comb_commands.svh : stim commands of the combining buffer testbench
+// =============================================================================
+
+// Included in the body of tb_comb_top, whose components, monitor and
+// scoreboard it drives.
+
+  // ---------------------------------------------------------------------------
+  // Case commands
+  // ---------------------------------------------------------------------------
+  task automatic wait_taken();
+    while (!source_idle) @(negedge clk);
+  endtask
+
+  // Every beat given so far has left m_axis
+  task automatic wait_out();
+    waiting = 1;
+    do @(negedge clk); while (!source_idle || in_block() != 0 || apb_busy);
+    waiting = 0;
+  endtask
+
+  // The first command after a reset starts at once
+  task automatic queue_beats(input comb_beat_t beats[$]);
+    if (!prompt) @(negedge clk);
+    foreach (beats[b]) u_source.queue_beat(beats[b]);
+    if (prompt) u_source.present_next();
+    prompt = 0;
+  endtask
+
+  task automatic apb_command(input command_t command);
+    logic [APB_DATA_W-1:0] read_data;
+    logic                  error;
+    if (!prompt) @(negedge clk);
+    prompt = 0;
+    u_apb.post(command.kind == CMD_WRITE, command.addr, command.data, command.strb);
+    u_apb.collect(read_data, error);
+    check_response(command, read_data, error);
+  endtask
+
+  function automatic void check_response(input command_t command,
+                                         input logic [APB_DATA_W-1:0] read_data, input logic error);
+    string where;
+    where = command.line > 0 ? $sformatf("stim.txt line %0d", command.line) : "release sweep";
+    where =
+        $sformatf("%s: %s %03h", where, command.kind == CMD_WRITE ? "write" : "read", command.addr);
+    if (error !== command.expect_error)
+      fail($sformatf("%s gave PSLVERR %b, expected %b", where, error, command.expect_error));
+    else if (command.kind == CMD_READ && command.expect_error && read_data !== '0)
+      fail($sformatf("%s gave %08h with PSLVERR, expected zero", where, read_data));
+    else if (command.kind == CMD_READ && !command.expect_error
+           && (read_data & command.mask) !== (command.data & command.mask))
+      fail($sformatf(
+           "%s gave %08h, expected %08h under mask %08h",
+           where,
+           read_data,
+           command.data,
+           command.mask
+           ));
+  endfunction
+
+  task automatic flip_bit(input command_t command);
+    @(negedge clk);
+    if (command.memory == 0)
+      u_dut.u_store.g_bank[0].u_ram.u_model.mem[command.word][command.bit_index] =
+        ~u_dut.u_store.g_bank[0].u_ram.u_model.mem[command.word][command.bit_index];
+    else
+      u_dut.u_store.g_bank[1].u_ram.u_model.mem[command.word][command.bit_index] =
+        ~u_dut.u_store.g_bank[1].u_ram.u_model.mem[command.word][command.bit_index];
+  endtask
+
+  // Beats that have not left m_axis when rst_n falls are dropped up to the
+  // matching X of expect.txt. The next command starts in the first cycle after.
+  task automatic apply_reset(input command_t command);
+    int dropped;
+    @(negedge clk);
+    rst_n   = 1'b0;
+    dropped = scoreboard.drop_to_reset();
+    if (dropped < 0)
+      fail($sformatf("stim.txt line %0d: X without its X in expect.txt", command.line));
+    else
+      $display(
+          "reset at cycle %0d for %0d cycles, %0d expected beats dropped",
+          cycle,
+          command.count,
+          dropped
+      );
+    tracker.clear();
+    outgoing.delete();
+    u_source.flush();
+    rate_previous = -1;
+    if (window_open) window++;
+    window_open = 0;
+    repeat (command.count) @(negedge clk);
+    rst_n  = 1'b1;
+    prompt = 1;
+  endtask
+
+  task automatic run_commands();
+    command_t command;
+    comb_beat_t beats[$];
+    foreach (test_case.commands[i]) begin
+      command = test_case.commands[i];
+      if (command.kind != CMD_FRAME) wait_taken();
+      case (command.kind)
+        CMD_FRAME: begin
+          test_case.run_beats(command, beats);
+          queue_beats(beats);
+        end
+        CMD_WRITE, CMD_READ: apb_command(command);
+        CMD_SYNC: wait_out();
+        CMD_WAIT: repeat (command.count) @(negedge clk);
+        CMD_FLIP: flip_bit(command);
+        CMD_RESET: apply_reset(command);
+        default: begin
+          @(negedge clk);
+          steady = command.data[0];
+        end
+      endcase
+      if (command.kind != CMD_RESET) prompt = 0;
+    end
+  endtask
