@@ -22,6 +22,8 @@ EXCLUDED = {
     "rtl/hdo_ram_sp_model.sv",
     "rtl/hdo_grand_pkg.sv",
     "rtl/hdo_grand_top.sv",
+    "rtl/hdo_comb_pkg.sv",
+    "rtl/hdo_comb_top.sv",
 }
 
 # Test of make test expected to catch a fault in each file
@@ -52,6 +54,13 @@ TESTS = {
     "rtl/hdo_grand_ctrl_mem.sv": "top/grand/directed_ecc_rmw",
     "rtl/hdo_grand_ctrl_seq.sv": "top/grand/directed_abort",
     "rtl/hdo_grand_ctrl_result.sv": "top/grand/directed_fifo_full",
+    "rtl/hdo_comb_ingest.sv": "top/comb/exact_0",
+    "rtl/hdo_comb_store.sv": "top/comb/faults",
+    "rtl/hdo_comb_merge.sv": "top/comb/values",
+    "rtl/hdo_comb_ctrl.sv": "top/comb/release",
+    "rtl/hdo_comb_ctrl_regs.sv": "top/comb/registers",
+    "rtl/hdo_comb_ctrl_entry.sv": "top/comb/release",
+    "rtl/hdo_comb_egress.sv": "top/comb/lengths",
 }
 
 # -----------------------------------------------------------------------------

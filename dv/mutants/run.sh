@@ -149,6 +149,7 @@ run_one() {
     case "$test" in
       unit/*) bench=${test#unit/}; select=(UNITS="$bench" CASES=) ;;
       top/grand/*) bench=grand; select=(UNITS= CASES="${test#top/}") ;;
+      top/comb/*) bench=comb; select=(UNITS= CASES="${test#top/}") ;;
       top/*) bench=top; select=(UNITS= CASES="${test#top/}") ;;
       *) bench="" ;;
     esac
