@@ -216,7 +216,8 @@ module hdo_comb_ingest_chk
 
   a_close_shape :
   assert property (close_taken |-> open && held_sof && token.end_packet && token.frame_error &&
-      !token.read && !token.write && !token.pass && !token.first && token.job == open_job);
+      !token.read && !token.write && !token.pass && !token.first && token.job == open_job &&
+      !token.last && token.data == '0 && token.down == '0);
 
   a_close_keeps_sof :
   assert property (close_taken |=> hold_valid && held_sof && !close_taken);
