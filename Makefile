@@ -19,20 +19,29 @@ TOP          ?= hdo_top
 TEST_TIMEOUT ?= 900
 SYN_THREADS  ?= 2
 
+# RAM macros of the block being built
+SYN_MACRO_LIBS += $(SYN_MACRO_LIBS_$(TOP))
+
 DECODER_LIST ?= rtl/hdo.f
 GRAND_LIST   ?= rtl/hdo_grand.f
-RTL_LIST     ?= $(if $(filter hdo_grand%,$(TOP)),$(GRAND_LIST),$(DECODER_LIST))
+COMB_LIST    ?= rtl/hdo_comb.f
+RTL_LIST     ?= $(if $(filter hdo_grand%,$(TOP)),$(GRAND_LIST),$(if $(filter hdo_comb%,$(TOP)),$(COMB_LIST),$(DECODER_LIST)))
 TB_LIST    ?= dv/tb/tb.f
 TB_TOP     ?= tb_top
 GRAND_TB_LIST ?= dv/tb_grand/tb.f
 GRAND_TB_TOP  ?= tb_grand_top
+COMB_TB_LIST  ?= dv/tb_comb/tb.f
+COMB_TB_TOP   ?= tb_comb_top
+CHAIN_TB_LIST ?= dv/tb_comb_chain/tb.f
+CHAIN_TB_TOP  ?= tb_comb_chain_top
 UNIT_DIR   ?= dv/unit
 CASE_DIR   ?= dv/tests/cases
 MODEL_DIR  ?= dv/model/tests
 KNOWN_LIST ?= dv/known_failures.txt
 GEN_CASES  ?= python3 -m dv.model.gen_cases && python3 -m dv.model.gen_accept && \
               python3 -m dv.model.gen_faults && python3 -m dv.model.gen_ml && \
-              python3 -m dv.model.grand.cases
+              python3 -m dv.model.grand.cases && python3 -m dv.model.comb.cases && \
+              python3 -m dv.model.comb.system && python3 -m dv.model.comb.loss
 
 UNITS := $(sort $(patsubst $(UNIT_DIR)/%/tb.f,%,$(wildcard $(UNIT_DIR)/*/tb.f)))
 ALL_CASES := $(sort $(patsubst $(CASE_DIR)/%/stim.txt,%,$(wildcard $(CASE_DIR)/*/stim.txt)))
@@ -40,11 +49,16 @@ ALL_CASES := $(sort $(patsubst $(CASE_DIR)/%/stim.txt,%,$(wildcard $(CASE_DIR)/*
 # The ORBGRAND block's cases sit one folder down and run on its own testbench
 GRAND_CASES := $(sort $(patsubst $(CASE_DIR)/%/stim.txt,%,$(wildcard $(CASE_DIR)/grand/*/stim.txt)))
 
+# The combining buffer's cases likewise, and its system cases, which chain it
+# in front of a decoder on a testbench of their own
+COMB_CASES  := $(sort $(patsubst $(CASE_DIR)/%/stim.txt,%,$(wildcard $(CASE_DIR)/comb/*/stim.txt)))
+CHAIN_CASES := $(sort $(patsubst $(CASE_DIR)/%/stim.txt,%,$(wildcard $(CASE_DIR)/comb_chain/*/stim.txt)))
+
 # Acceptance folders run under make test unless named in ACCEPT_ONLY, and
 # make accept runs them alone
 ACCEPT_CASES := $(filter accept_% corner_%,$(ALL_CASES))
 ACCEPT_ONLY  ?=
-CASES        := $(filter-out $(ACCEPT_ONLY),$(ALL_CASES) $(GRAND_CASES))
+CASES        := $(filter-out $(ACCEPT_ONLY),$(ALL_CASES) $(GRAND_CASES) $(COMB_CASES) $(CHAIN_CASES))
 
 .SECONDARY:
 
@@ -95,12 +109,19 @@ VERILATOR_LINT  := verilator --lint-only -Wall --timing
 SLANG_LINT      := slang --error-limit 0 -Wextra -Werror
 
 # top:file-list:waiver-set for every build
-LINT_BUILDS := hdo_top:$(DECODER_LIST):rtl hdo_grand_top:$(GRAND_LIST):rtl
+LINT_BUILDS := hdo_top:$(DECODER_LIST):rtl hdo_grand_top:$(GRAND_LIST):rtl \
+               hdo_comb_top:$(COMB_LIST):rtl
 ifneq ($(wildcard $(TB_LIST)),)
 LINT_BUILDS += $(TB_TOP):$(TB_LIST):tb
 endif
 ifneq ($(wildcard $(GRAND_TB_LIST)),)
 LINT_BUILDS += $(GRAND_TB_TOP):$(GRAND_TB_LIST):tb
+endif
+ifneq ($(wildcard $(COMB_TB_LIST)),)
+LINT_BUILDS += $(COMB_TB_TOP):$(COMB_TB_LIST):tb
+endif
+ifneq ($(wildcard $(CHAIN_TB_LIST)),)
+LINT_BUILDS += $(CHAIN_TB_TOP):$(CHAIN_TB_LIST):tb
 endif
 LINT_BUILDS += $(foreach unit,$(UNITS),tb_$(unit):$(UNIT_DIR)/$(unit)/tb.f:tb)
 
@@ -136,7 +157,7 @@ lint:
 # -----------------------------------------------------------------------------
 ELAB_DIR := $(BUILD)/elab
 
-ELAB_BUILDS := hdo_top:$(DECODER_LIST) hdo_grand_top:$(GRAND_LIST)
+ELAB_BUILDS := hdo_top:$(DECODER_LIST) hdo_grand_top:$(GRAND_LIST) hdo_comb_top:$(COMB_LIST)
 
 elab:
 	@rm -rf $(ELAB_DIR)
@@ -192,10 +213,12 @@ test-run: $(TEST_RESULTS)
 # The ORBGRAND cases take their own rule by name, so a case never falls to the
 # decoder's pattern rule when that rule's testbench is already built
 GRAND_RESULTS := $(foreach case,$(filter grand/%,$(CASES)),$(RESULTS)/top/$(case).rc)
+COMB_RESULTS  := $(foreach case,$(filter comb/%,$(CASES)),$(RESULTS)/top/$(case).rc)
+CHAIN_RESULTS := $(foreach case,$(filter comb_chain/%,$(CASES)),$(RESULTS)/top/$(case).rc)
 
 # Compile one testbench without running it: TB=<unit> or TB=top
 sim-build:
-	@$(if $(filter top,$(TB)),$(call sim_compile,$(TB_LIST),$(TB_TOP)),$(if $(filter grand,$(TB)),$(call sim_compile,$(GRAND_TB_LIST),$(GRAND_TB_TOP)),$(call sim_compile,$(UNIT_DIR)/$(TB)/tb.f,tb_$(TB))))
+	@$(if $(filter top,$(TB)),$(call sim_compile,$(TB_LIST),$(TB_TOP)),$(if $(filter grand,$(TB)),$(call sim_compile,$(GRAND_TB_LIST),$(GRAND_TB_TOP)),$(if $(filter comb,$(TB)),$(call sim_compile,$(COMB_TB_LIST),$(COMB_TB_TOP)),$(if $(filter chain,$(TB)),$(call sim_compile,$(CHAIN_TB_LIST),$(CHAIN_TB_TOP)),$(call sim_compile,$(UNIT_DIR)/$(TB)/tb.f,tb_$(TB))))))
 
 # Plusargs of a case: its plusargs.txt without comment lines
 case_args = +case=$(CASE_DIR)/$(1) \
@@ -238,6 +261,24 @@ $(GRAND_RESULTS): $(RESULTS)/top/grand/%.rc:
 	  $(call run_logged,$@,$(call sim_run,$(GRAND_TB_LIST),$(GRAND_TB_TOP),hdo_grand_top,$(call case_args,grand/$*))); \
 	fi
 
+$(COMB_RESULTS): $(RESULTS)/top/comb/%.rc:
+	@mkdir -p $(@D)
+	@echo "test top/comb/$*"
+	@if [ ! -f $(COMB_TB_LIST) ]; then \
+	  echo "$(COMB_TB_LIST) not found" > $(@:.rc=.log); echo 2 > $@; \
+	else \
+	  $(call run_logged,$@,$(call sim_run,$(COMB_TB_LIST),$(COMB_TB_TOP),hdo_comb_top,$(call case_args,comb/$*))); \
+	fi
+
+$(CHAIN_RESULTS): $(RESULTS)/top/comb_chain/%.rc:
+	@mkdir -p $(@D)
+	@echo "test top/comb_chain/$*"
+	@if [ ! -f $(CHAIN_TB_LIST) ]; then \
+	  echo "$(CHAIN_TB_LIST) not found" > $(@:.rc=.log); echo 2 > $@; \
+	else \
+	  $(call run_logged,$@,$(call sim_run,$(CHAIN_TB_LIST),$(CHAIN_TB_TOP),hdo_comb_top,$(call case_args,comb_chain/$*))); \
+	fi
+
 else ifeq ($(TEST_SIM),verilator)
 
 # One binary for each testbench, built once and run for every case
@@ -248,7 +289,7 @@ VERILATOR_COVERAGE ?=
 VERILATOR_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 BIN_DIR            := $(RESULTS)/bin
 
-tb_list = $(if $(filter $(TB_TOP),$(1)),$(TB_LIST),$(if $(filter $(GRAND_TB_TOP),$(1)),$(GRAND_TB_LIST),$(UNIT_DIR)/$(patsubst tb_%,%,$(1))/tb.f))
+tb_list = $(if $(filter $(TB_TOP),$(1)),$(TB_LIST),$(if $(filter $(GRAND_TB_TOP),$(1)),$(GRAND_TB_LIST),$(if $(filter $(COMB_TB_TOP),$(1)),$(COMB_TB_LIST),$(if $(filter $(CHAIN_TB_TOP),$(1)),$(CHAIN_TB_LIST),$(UNIT_DIR)/$(patsubst tb_%,%,$(1))/tb.f))))
 
 $(BIN_DIR)/%.rc:
 	@mkdir -p $(@D)
@@ -288,6 +329,16 @@ $(GRAND_RESULTS): $(RESULTS)/top/grand/%.rc: $(BIN_DIR)/$(GRAND_TB_TOP).rc
 	@echo "test top/grand/$*"
 	@$(call run_binary,$@,$(GRAND_TB_TOP),$(call case_args,grand/$*))
 
+$(COMB_RESULTS): $(RESULTS)/top/comb/%.rc: $(BIN_DIR)/$(COMB_TB_TOP).rc
+	@mkdir -p $(@D)
+	@echo "test top/comb/$*"
+	@$(call run_binary,$@,$(COMB_TB_TOP),$(call case_args,comb/$*))
+
+$(CHAIN_RESULTS): $(RESULTS)/top/comb_chain/%.rc: $(BIN_DIR)/$(CHAIN_TB_TOP).rc
+	@mkdir -p $(@D)
+	@echo "test top/comb_chain/$*"
+	@$(call run_binary,$@,$(CHAIN_TB_TOP),$(call case_args,comb_chain/$*))
+
 endif
 
 # -----------------------------------------------------------------------------
@@ -304,10 +355,13 @@ COV_FLAGS            := --coverage-line --coverage-user
 COV_EXCLUSIONS       := dv/cover/exclusions.tsv
 GRAND_COV_EXCLUSIONS := dv/cover/grand_exclusions.tsv
 COV_TARGET           ?= 90
-COV_UNITS            := $(filter-out grand_%,$(UNITS))
-COV_CASES            := $(filter-out grand/%,$(CASES))
+COMB_COV_EXCLUSIONS  := dv/cover/comb_exclusions.tsv
+COV_UNITS            := $(filter-out grand_% comb_%,$(UNITS))
+COV_CASES            := $(filter-out grand/% comb/% comb_chain/%,$(CASES))
 GRAND_COV_UNITS      := $(filter-out grand_search,$(filter grand_%,$(UNITS)))
 GRAND_COV_CASES      := $(filter grand/%,$(CASES))
+COMB_COV_UNITS       := $(filter comb_%,$(UNITS))
+COMB_COV_CASES       := $(filter comb/%,$(CASES))
 
 # The search enumerator lands in a few very large evaluation functions, on
 # which the C++ compiler had not finished after 25 minutes. Split into smaller
@@ -335,8 +389,9 @@ cov_block = echo "coverage of $(1)"; \
       --uncovered $(2)/uncovered.txt | tee $(2)/summary.txt || rc=1; \
   fi
 
-# The ORBGRAND block runs in a folder of its own, because where the decoder's
-# testbench binary exists make runs the ORBGRAND cases on it.
+# The ORBGRAND block and the combining buffer run in folders of their own,
+# because where the decoder's testbench binary exists make runs their cases on
+# it. The system cases of the combining buffer are not counted.
 coverage:
 	@rm -rf $(COV_DIR)
 	@$(MAKE) --no-print-directory -j$(JOBS) TEST_SIM=verilator RESULTS=$(COV_DIR) \
@@ -344,17 +399,24 @@ coverage:
 	@$(MAKE) --no-print-directory -j$(JOBS) TEST_SIM=verilator RESULTS=$(COV_DIR)/grand \
 	  VERILATOR_COVERAGE="$(GRAND_COV_FLAGS)" UNITS="$(GRAND_COV_UNITS)" \
 	  CASES="$(GRAND_COV_CASES)" test-run
+	@$(MAKE) --no-print-directory -j$(JOBS) TEST_SIM=verilator RESULTS=$(COV_DIR)/comb \
+	  VERILATOR_COVERAGE="$(COV_FLAGS)" UNITS="$(COMB_COV_UNITS)" CASES="$(COMB_COV_CASES)" test-run
 	@rc=0; \
 	python3 dv/run/results.py --known $(KNOWN_LIST) --units "$(COV_UNITS)" --cases "$(COV_CASES)" \
 	  --case-dir $(CASE_DIR) --dir $(COV_DIR) || rc=1; \
 	python3 dv/run/results.py --known $(KNOWN_LIST) --units "$(GRAND_COV_UNITS)" \
 	  --cases "$(GRAND_COV_CASES)" --case-dir $(CASE_DIR) --dir $(COV_DIR)/grand || rc=1; \
+	python3 dv/run/results.py --known $(KNOWN_LIST) --units "$(COMB_COV_UNITS)" \
+	  --cases "$(COMB_COV_CASES)" --case-dir $(CASE_DIR) --dir $(COV_DIR)/comb || rc=1; \
 	$(call cov_block,hdo_top,$(COV_DIR), \
 	  $(call cov_databases,$(COV_DIR),$(COV_UNITS),$(COV_CASES)), \
 	  --list $(DECODER_LIST) --exclusions $(COV_EXCLUSIONS)); \
 	$(call cov_block,hdo_grand_top,$(COV_DIR)/grand, \
 	  $(call cov_databases,$(COV_DIR)/grand,$(GRAND_COV_UNITS),$(GRAND_COV_CASES)), \
 	  --list $(GRAND_LIST) --skip-list $(DECODER_LIST) --exclusions $(GRAND_COV_EXCLUSIONS)); \
+	$(call cov_block,hdo_comb_top,$(COV_DIR)/comb, \
+	  $(call cov_databases,$(COV_DIR)/comb,$(COMB_COV_UNITS),$(COMB_COV_CASES)), \
+	  --list $(COMB_LIST) --skip-list $(DECODER_LIST) --exclusions $(COMB_COV_EXCLUSIONS)); \
 	exit $$rc
 
 # -----------------------------------------------------------------------------
@@ -628,6 +690,7 @@ mutants:
 	@failed=0; \
 	dv/mutants/run.sh dv/mutants/table.tsv $(BUILD)/mutants --jobs $(JOBS) || failed=1; \
 	dv/mutants/run.sh dv/mutants/grand_table.tsv $(BUILD)/mutants-grand --jobs $(JOBS) || failed=1; \
+	dv/mutants/run.sh dv/mutants/comb_table.tsv $(BUILD)/mutants-comb --jobs $(JOBS) || failed=1; \
 	exit $$failed
 
 # Draws from the present design into the build folder, for a look at the draw
