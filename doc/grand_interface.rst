@@ -224,18 +224,24 @@ head is at least 9 and LW ≤ 127, a head has at most nine parts.
 the guess, and the status reports its LW and HW. When no guess matches, the job
 is abandoned, its codeword is hd, and LW and HW are zero.
 
-5.6 Head count. H is the number of heads of weight at most min(LIM, LW − 1)
-for a decoded job of logistic weight LW, and of weight at most LIM for an
-abandoned job, counting heads whose parts are no larger than min(n, LIM). The
+5.6 Head count. H is the number of heads that a job's search must visit, and
+only heads whose parts are no larger than min(n, LIM) are counted. For a
+decoded job of logistic weight LW, H is the number of heads of weight at most
+min(LIM, LW − 1) or, when the result's tail is empty, the number of heads up to
+and including the result's head in the order of section 5.4, whichever is
+more. For an abandoned job, H is the number of heads of weight at most LIM.
+A codeword frame therefore has H = 1, the head (). A single flip at rank 64
+with n = 256 and LIM = 64 is matched by head (64), the last of the 297 heads of
+weight 64, so H = 3,126 and not the 2,829 heads of weight 63 or less. The
 search takes about one cycle a head (section 13). The heads of weight at most L
 are given in the following table for n ≥ L.
 
-=======  =====  =====  ======  =======  ========  ========  ==========
-L        16     32     48      64       80        96        127
-=======  =====  =====  ======  =======  ========  ========  ==========
-Heads    9      85     582     3,126    14,250    57,467    661,464
-Guesses  169    2,765  24,661  158,745  826,605   3,696,096 49,362,731
-=======  =====  =====  ======  =======  ========  ========  ==========
+=======  =====  =====  ======  =======  ========  =========  ==========
+L        16     32     48      64       80        96         127
+=======  =====  =====  ======  =======  ========  =========  ==========
+Heads    9      85     582     3,126    14,250    57,467     661,464
+Guesses  169    2,765  24,661  158,745  826,605   3,696,096  49,362,731
+=======  =====  =====  ======  =======  ========  =========  ==========
 
 6 Code slots and column memory
 ==============================
@@ -311,7 +317,8 @@ following table. They follow the decoder's conventions: PADDR[1:0] are
 ignored, a read of an unmapped address returns zero with PSLVERR, a write to one
 is ignored with PSLVERR, writes to read-only registers are ignored without
 error, write-only registers and reserved bits read as zero, and a write updates
-only the bytes whose PSTRB bit is set.
+only the bytes whose PSTRB bit is set. The outcome of a transfer does not depend
+on PPROT.
 
 =======  ==================  ======  ==========  =================================
 Offset   Name                Access  Reset       Content
@@ -538,6 +545,7 @@ The search tests one head a cycle with all 256 tails of it, so a job takes
 about H cycles of search (section 5.6) after its front end. For n = 256, the
 last beat of a job's result leaves at most 200 + H cycles after the later of
 the job's last input beat and the end of the older job's search, with the
-result stream always ready. The worst case at n = 256 and LIM = 64, an
-abandoned job, is therefore 200 + 3,126 cycles. Frames of n = 256 whose jobs
+result stream always ready. The worst case at n = 256 and LIM = 64 is
+200 + 3,126 cycles, for an abandoned job or a result of head (64) with an
+empty tail. Frames of n = 256 whose jobs
 all have H ≤ 32 are sustained at one per 100 cycles or better.

@@ -43,13 +43,16 @@ tb_grand_pkg       Case reader, scoreboard, status decoder
 tb_axis_source     Input stream source with random idle gaps
 tb_axis_sink       Result stream sink with random backpressure, result
                    collection by TLAST
-tb_apb_master      APB4 setup and access phases, waits for PREADY
+tb_apb_master      APB4 setup and access phases, PPROT of each transfer,
+                   waits for PREADY
 tb_grand_chk       Port assertions, bound into ``hdo_grand_top``
 =================  ==========================================================
 
 The stream source, the stream sink, the APB master and the command types and
-failure reporting of ``tb_top_pkg`` are those of the decoder's testbench,
-shared unchanged. The source takes the beat type and the 17-bit TUSER width
+failure reporting of ``tb_top_pkg`` are those of the decoder's testbench. The
+master drives PPROT with a value that only the PROT command of this testbench
+sets, so the decoder's transfers keep PPROT at 0. The source takes the beat
+type and the 17-bit TUSER width
 as parameters, and the sink takes the longest result (five beats) as a
 parameter. Random gaps and stalls come from the same seeded xorshift streams
 as in the decoder's testbench. The design starts from random two-state values
@@ -83,6 +86,8 @@ RE addr                  Read that must get PSLVERR and read data of zero, as
                          section 7.1 of the specification gives for an
                          unmapped address. The decoder's RE checks PSLVERR
                          alone.
+PROT p                   PPROT, 0 to 7, of the APB transfers that follow. It
+                         takes no cycle, and PPROT is 0 until the first PROT.
 =======================  ======================================================
 
 The aborted result of a job is its status word alone, with the TAG and SLOT of
@@ -272,10 +277,14 @@ and tails appear only in its sort key, because section 5.4 defines the order
 in those terms. The ranking is a stable sort of the magnitudes, and the
 codeword is hd with the positions of the guess's ranks inverted.
 
-H is counted, not walked. For a decoded job of logistic weight LW the model
-counts the sets of distinct parts from 9 to min(n, LIM) whose sum is at most
-min(LIM, LW − 1), with the usual partition count, and for an abandoned job it
-counts those with a sum of at most LIM.
+H is counted, not walked. A head is a set of distinct parts from 9 to
+min(n, LIM). For an abandoned job the model counts the heads with a sum of at
+most LIM, with the usual partition count. For a decoded job of logistic
+weight LW it counts those with a sum of at most min(LIM, LW − 1), and when the
+result's tail is empty it takes instead the position of the result's head in
+the head order, if that is larger. The position is the count of the lighter
+heads plus, for each part of the head in turn, the heads of the same weight
+that agree on the parts before it and have a smaller part there, plus one.
 
 2.3 Code set
 ------------
@@ -323,11 +332,16 @@ They check the following.
   14,250 for L = 16 to 80) and the guess counts (169 to 158,745 for L = 16 to
   64), the start of the head order, the order within one weight, parts capped
   by n, and that a nine-part head needs n ≥ 17.
-* The model's head counts, for abandoned jobs and for decoded jobs at every
-  LW, for every L from 0 to 127 at n = 17, 24 and 256, against a count of sets
-  of distinct parts written afresh in the test. That count is itself checked
-  against brute force at n = 17, against heads joined to the 256 tails, and
-  against every column of the specification's head and guess table. The whole
+* The model's head counts, for abandoned jobs and for decoded jobs whose tail
+  is not empty at every LW, for every L from 0 to 127 at n = 17, 24 and 256,
+  against a count of sets of distinct parts written afresh in the test. That
+  count is itself checked against brute force at n = 17, against heads joined
+  to the 256 tails, and against every column of the specification's head and
+  guess table. For results with an empty tail, the model's H of every head
+  equals its place in the sorted head order, at n = 17 and 24 for every
+  weight up to 127 and at n = 256 up to weight 96, and exceeds the count of
+  the lighter heads. The same heads with tails {1} and {8, 2} give the count
+  of the heads below their LW. The whole
   head order at n = 256 (661,464 heads) is checked for strict order. The
   model's guess table is checked row by row for every L up to 127 at n = 17,
   and up to 80 at n = 24 and 256, because the model lists every guess and
@@ -341,7 +355,13 @@ They check the following.
   by the key of section 5.4 of the specification, at n = 16 for 12 random codes, s0 and LIM, a
   hand-made (16, 12) example with a tie of equal magnitudes, H of decoded and
   abandoned jobs, and H of single flips at ranks 64, 60 and 40 at n = 256,
-  whose one-part head is the last head of its weight.
+  whose one-part head is the last head of its weight, so H counts every head
+  up to its weight.
+* H worked by hand at n = 16 (1 for a codeword, 14 and 15 for heads (12 10)
+  and (13 9) at LW 22, 15 for (13 9) with rank 1 added, 20 and 21 for (14 10)
+  and (15 9) at LIM 24), and at n = 256 and LIM 64: 3,126 for head (64) with
+  an empty tail, 2,829 heads of weight 63 or less for a result of LW 64 with a
+  tail, and 3,068 for head (34 30).
 * Exhaustive ML on a small codebook and σ = 0.8913 for n = 24, k = 12 at 1 dB.
 * For each code, the rank of the check matrix and of the generator and a zero
   product of the two, the sizes of the code set, zero syndromes of codewords,
@@ -542,13 +562,16 @@ directed_gather_pending              9        Column writes to slot 0 refused wh
 directed_registers                   5        Reset values, unmapped addresses, PADDR[1:0],
                                               field masks, read-only registers, byte
                                               strobes, the geometry lock, MEM_CMD errors,
-                                              counters, W1C and write-to-clear
+                                              counters, W1C and write-to-clear, with PPROT
+                                              taking the values 1 to 7 in turn, one
+                                              transfer each
 directed_register_access             1        All-ones writes to every unmapped word up to
                                               0x0FC, writes with PADDR[1:0] nonzero, byte
                                               strobes of IRQ_ENABLE, MEM_ADDR and SLOT_CTRL,
                                               MEM_CMD and CONTROL read as zero after writes,
                                               and a CONTROL write without byte 0 under a
-                                              searching job, without gaps or stalls
+                                              searching job, without gaps or stalls, with
+                                              PPROT taking the values 1 to 7 in turn
 directed_interrupt                   4        Each interrupt source alone against ``irq``,
                                               masked by IRQ_ENABLE and cleared by W1C
 directed_reset                       60       Reset in mid-frame, resets 5 to 400 cycles
@@ -632,8 +655,8 @@ SystemVerilog that tests all partitions of each weight, as the Python
 reference does. Each record (found flag, LW, HW, head parts and tail) must
 equal it, and for an abandoned job the reference must have tested as many
 guesses as exist up to LIM. Each timed job must end within 40 cycles
-beyond the heads that the search visits. Those are the heads of H and, for a
-result with an empty tail, the heads of weight LW up to its own.
+beyond the heads that the search visits, which are the H heads of section 5.6
+of the specification.
 
 The directed jobs cover a codeword and rank 1, LIM 0, single flips in the
 head, LW at LIM and one above it, ties in tail index and in head order,
@@ -893,8 +916,10 @@ The ten folders moved 18 clauses, 7 of them not tested before and 11 weak,
 and some of these are still exercised in part only, as the table of section
 6.2 states. The check of the zero read data of RE (section 1.4) was added to
 the testbench after the listing. It makes the unmapped read of section 7.1 of
-the specification exercised, so 81 clauses are exercised, 5 are weak and 5
-are not tested.
+the specification exercised. The PROT command (section 1.2), used later in
+directed_registers and directed_register_access, makes the ``pprot`` clause
+exercised as well, so 82 clauses are exercised, 5 are weak and 4 are not
+tested.
 
 6.2 Clauses
 -----------
@@ -909,8 +934,10 @@ Section     Clauses                         Rating       Folders and check
 2           Port names, directions and      1 exercised  Every folder. The testbench connects every
             widths                                       port by name, so a difference stops the
                                                          build.
-2           ``pprot`` ignored               Not tested   The APB master ties ``pprot`` to 0, and no
-                                                         command sets it.
+2           ``pprot`` ignored, outcome      1 exercised  directed_registers,
+            independent of PPROT                         directed_register_access. Every transfer
+                                                         has PPROT of 1 to 7 and the response and
+                                                         effect expected for PPROT = 0.
 2           Outputs known outside reset     Weak         known_outputs acts in four-state runs
                                                          only, and ``make test`` runs the design in
                                                          two states.
@@ -949,9 +976,9 @@ Section     Clauses                         Rating       Folders and check
                                                          directed_high_bits, the acceptance
                                                          folders. Results compared.
 5.6         Head count H and the head       Weak         H only sets the latency limit. The model
-            table                                        tests check the table up to L = 80 for
-                                                         heads and L = 64 for guesses, not the
-                                                         columns of 96 and 127.
+            table                                        tests check H against the head order, by
+                                                         hand at n = 16 and for the flip at rank 64
+                                                         (section 2.5).
 6.1         Column bits at or above r,      2 exercised  directed_high_bits, every folder. Results
             loading while disabled                       and 32-bit column reads.
 6.2         Check bits and logged           4 exercised  directed_ecc_single, directed_ecc_double,
@@ -1043,8 +1070,7 @@ Section     Clauses                         Rating       Folders and check
                                                          directed_single_flips and
                                                          directed_late_head, by
                                                          ``+max_latency_base`` and
-                                                         ``+max_interval``. directed_late_head
-                                                         fails its limit, a known issue.
+                                                         ``+max_interval``.
 ==========  ==============================  ===========  ==========================================
 
 6.3 Open points
@@ -1052,8 +1078,6 @@ Section     Clauses                         Rating       Folders and check
 
 The following points remain open after the ten folders.
 
-* ``pprot`` is never driven to a value other than 0. The APB master ties it
-  to 0, so the rule that the block ignores it is not tested.
 * No testbench check times the last beat of a result from its own search
   record, so the bound of 12 cycles of section 4.1 of the specification is
   not checked by the testbench. The testbench sees the record handshake, but
@@ -1092,8 +1116,9 @@ of section 6.2.
 -------------------
 
 The figures of the following table were measured by ``make test`` in the
-simulator with SEED = 1. The interval of a folder with stalls includes them,
-so only rate_random256 gives the rate.
+simulator with SEED = 1, with H as corrected in section 5.6 of the
+specification. The interval of a folder with stalls includes them, so only
+rate_random256 gives the rate.
 
 =====================  ==========  =======  ========  ========  ==============  ======
 Case                   n           Worst    Worst     Interval  Limits          Result
@@ -1101,15 +1126,15 @@ Case                   n           Worst    Worst     Interval  Limits          
 =====================  ==========  =======  ========  ========  ==============  ======
 acceptance_short       16, 24      205      27        18.14     200 + H         Pass
 acceptance_golay24     24, 16      153      31        20.33     200 + H         Pass
-acceptance_bch127      127, 24     301      58        39.35     200 + H         Pass
-acceptance_ebch256     256, 127    3,186    75        115.20    200 + H         Pass
-acceptance_random256   256         3,184    150       121.41    200 + H         Pass
+acceptance_bch127      127, 24     301      51        39.35     200 + H         Pass
+acceptance_ebch256     256, 127    3,186    73        115.20    200 + H         Pass
+acceptance_random256   256         3,184    71        121.41    200 + H         Pass
 acceptance_mixed256    256         643      72        88.53     200 + H         Pass
-rate_random256         256         83       65        73.99     200 + H, 100    Pass
+rate_random256         256         83       64        73.99     200 + H, 100    Pass
 worst_random256        256         3,186    60        1,088.00  200 + H         Pass
 directed_codes         16 to 256   643      67        263.35    200 + H         Pass
-directed_single_flips  256         296      90        110.50    200 + H         Pass
-directed_late_head     256         3,184    355       none      200 + H         Fail
+directed_single_flips  256         296      64        110.50    200 + H         Pass
+directed_late_head     256         3,184    64        1,261.00  200 + H         Pass
 =====================  ==========  =======  ========  ========  ==============  ======
 
 The abandoned job of worst_random256 at LIM 64 took 3,186 cycles, 60 beyond
@@ -1118,23 +1143,32 @@ left at one per 73.99 cycles against the target of one per 100. The other
 folders of section 3.2 carry no latency or interval limit, and all of them
 pass. Their figures follow the stalls that they set up and are not targets.
 
-The first result of directed_late_head, a flip at rank 64, took 3,184
-cycles against 200 + H = 3,029, and the case stops there (section 10.2).
+In directed_late_head the flip at rank 64 (H = 3,126) took 3,184 cycles
+against 200 + H = 3,326, and the flip at rank 60 (H = 2,090) took 2,154
+cycles against 2,290. The flip at rank 40 has H = 232.
 
-All 48 folders were run again at release 1.0 with the simulator commands of
-``make test``, SEED = 1 and JOBS = 3, and every folder except
-directed_late_head passed. The figures of the table were read from the logs
-of that run. A ``make test`` run of the block's two unit tests and its first 34
-folders, before the four folders of section 7.4 were added, took 31.6 s with
-JOBS = 3 on a machine shared with other runs.
+All 48 folders were run on the release 1.0 RTL with the corrected H, by the
+rules of ``make test`` (``make test-run`` with the ORBGRAND folders alone,
+then ``dv/run/results.py``), SEED = 1 and two jobs, and every folder passed.
+The figures of the table were read from the logs of that run. The folders
+without a latency limit were measured in the same run. Their worst latency
+minus H is at most 73 cycles, and 113 in smoke_hamming16 (n = 16), except in
+directed_abort, directed_abort_jobs, directed_abort_timing and
+directed_fifo_full, whose sink holds results or whose aborts delay them by
+design. Every n = 256 frame of the other folders is therefore within
+200 + H by at least 127 cycles. A ``make test`` run of the
+block's two unit tests and its first 34 folders, before the four folders of
+section 7.4 were added, took 31.6 s with JOBS = 3 on a machine shared with
+other runs.
 
 7.2 Unit and model tests
 ------------------------
 
-The unit figures of the following table were measured in the same
-``make test`` run. The model tests of the block, a selection of the suite that
-``make test`` runs, were measured by
-``python3 -m pytest -q dv/model/tests -k grand``.
+The unit figures of the following table were measured in the ``make test``
+run of release 1.0, before the correction of H, which the unit testbenches do
+not use. The model tests of the block, a selection of the suite that
+``make test`` runs, were measured after it by
+``python3 -m pytest -q dv/model/tests/test_grand_*.py``.
 
 =======================  ======================================================
 Test                     Result
@@ -1146,7 +1180,7 @@ unit/grand_search        Pass, 6,587 jobs and 0 errors in 158,761 cycles. At
 unit/grand_rank          Pass, 507 jobs and 10,164 placement rows with 0
                          errors. Token to last placement row took 36 cycles at
                          n = 256 and 6 cycles at n = 16.
-Model tests              199 passed in 35.8 s
+Model tests              204 passed in 41.3 s
 =======================  ======================================================
 
 7.3 Golay code against maximum likelihood
@@ -1328,8 +1362,10 @@ column memory or the codeword contents, which the top-level cases check.
 assumptions as concurrent assertions in every top-level case, and
 ``hdo_grand_ctrl_seq_chk`` and ``hdo_grand_ctrl_chk`` assert the admission rule
 and the hold of an offered record. With the bounds of the table, all folders
-of ``dv/tests/cases/grand`` except the known failure directed_late_head passed
-``make test`` with SEED = 1.
+of ``dv/tests/cases/grand`` passed ``make test`` with SEED = 1, except
+directed_late_head, which then failed its latency limit under the head count
+before its correction in section 5.6 of the specification. It passes with the
+corrected H (section 7.1).
 
 ``make formal`` ran this proof alone, with
 ``FORMAL_JOBS=formal/grand_flow/grand_flow.sby`` and JOBS = 2, on a shared
@@ -1679,15 +1715,6 @@ of sections 7 to 9, and ``make equiv`` passed every step of its chain
 10.2 Known issues and limits
 ----------------------------
 
-* directed_late_head fails its latency limit. H of section 5.6 of the
-  specification counts the heads of weight below LW, but a result with an
-  empty tail is reached only after the heads of weight LW that come before its
-  own. A single flip at
-  rank 64 at n = 256 and LIM 64 visits 296 of them, so the job took 3,184
-  cycles against 200 + H = 3,029. The flip at rank 64 with LIM 127 in
-  directed_guesses (n = 64) shows the same at 334 cycles beyond H, in a folder
-  without a latency limit. The search unit testbench budgets these heads, so
-  it passes.
 * The end of the older job's search is taken at the record handshake, which
   comes a few cycles after the last head and later still when the record
   waits for room in the result FIFO. The measured latency can therefore be

@@ -36,11 +36,19 @@ module tb_apb_master
   logic        [APB_ADDR_W-1:0] request_addr;
   logic        [APB_DATA_W-1:0] request_data;
   logic        [APB_STRB_W-1:0] request_strb;
+  bit          [           2:0] request_prot;
+  bit          [           2:0] prot;
+  bit          [           2:0] transfer_prot;
   logic        [APB_DATA_W-1:0] response_data;
   logic                         response_error;
 
   assign busy  = requested != completed;
-  assign pprot = 3'b000;
+  assign pprot = transfer_prot;
+
+  // PPROT of the transfers posted from now on, 0 unless a case sets it
+  function automatic void set_prot(input bit [2:0] value);
+    prot = value;
+  endfunction
 
   // Called on the falling edge, so the setup phase starts at the next rising
   // edge. The caller waits with collect.
@@ -51,6 +59,7 @@ module tb_apb_master
     request_addr  = addr;
     request_data  = data;
     request_strb  = write ? strb : '0;
+    request_prot  = prot;
     requested++;
   endfunction
 
@@ -71,6 +80,7 @@ module tb_apb_master
       paddr          <= '0;
       pwdata         <= '0;
       pstrb          <= '0;
+      transfer_prot  <= '0;
       completed      <= requested;
       response_data  <= '0;
       response_error <= 1'b0;
@@ -80,13 +90,14 @@ module tb_apb_master
       case (state)
         APB_IDLE: begin
           if (requested != completed) begin
-            psel    <= 1'b1;
-            penable <= 1'b0;
-            pwrite  <= request_write;
-            paddr   <= request_addr;
-            pwdata  <= request_data;
-            pstrb   <= request_strb;
-            state   <= APB_SETUP;
+            psel          <= 1'b1;
+            penable       <= 1'b0;
+            pwrite        <= request_write;
+            paddr         <= request_addr;
+            pwdata        <= request_data;
+            pstrb         <= request_strb;
+            transfer_prot <= request_prot;
+            state         <= APB_SETUP;
           end
         end
         APB_SETUP: begin

@@ -62,7 +62,8 @@ package tb_top_pkg;
     CMD_READ_EITHER,
     CMD_IRQ,
     CMD_SINK,
-    CMD_SENT
+    CMD_SENT,
+    CMD_PROT
   } command_e;
 
   typedef struct {

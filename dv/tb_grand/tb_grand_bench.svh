@@ -303,7 +303,7 @@
     while (index < test_case.commands.size()) begin
       command = test_case.commands[index];
       index++;
-      if (command.kind != CMD_READ_EITHER) either_choice = 0;
+      if (!(command.kind inside {CMD_READ_EITHER, CMD_PROT})) either_choice = 0;
       case (command.kind)
         CMD_WRITE, CMD_READ, CMD_READ_EITHER: apb_command(command);
         CMD_FRAME: begin
@@ -314,6 +314,7 @@
         CMD_SENT: wait_until_sent(0);
         CMD_WAIT: repeat (command.count) @(negedge clk);
         CMD_IRQ: check_irq(command);
+        CMD_PROT: u_apb.set_prot(command.data[2:0]);
         CMD_SINK: begin
           @(negedge clk);
           if (command.data[0]) u_sink.release_hold();

@@ -347,6 +347,7 @@ package tb_grand_pkg;
           "RST", "RSTA": limit = {64'h1_0000};
           "RSTW":        limit = {64'h100, 64'h1_0000};
           "IRQ":         limit = {2};
+          "PROT":        limit = {8};
           "SINK":        limit = {2, 64'h1_0000};
           "FLIP":        limit = {64'(COL_ROWS), 64'(COL_ROW_W)};
           default: begin
@@ -401,6 +402,10 @@ package tb_grand_pkg;
           end
           "IRQ": begin
             command.kind = CMD_IRQ;
+            command.data = value[0][APB_DATA_W-1:0];
+          end
+          "PROT": begin
+            command.kind = CMD_PROT;
             command.data = value[0][APB_DATA_W-1:0];
           end
           "SINK": begin

@@ -85,6 +85,31 @@ def head_count(bound, cap):
     return sum(ways)
 
 
+@functools.cache
+def head_sets(total, largest):
+    """Sets of distinct parts in [9, largest] that sum to total."""
+    if total == 0:
+        return 1
+    if total < HEAD_PART_MIN or largest < HEAD_PART_MIN:
+        return 0
+    with_largest = head_sets(total - largest, largest - 1) if largest <= total else 0
+    return head_sets(total, largest - 1) + with_largest
+
+
+def head_position(head, cap):
+    """Heads up to and including this one in head order, parts in [9, cap]."""
+    parts = sorted(head, reverse=True)
+    remainder = sum(parts)
+    position = head_count(remainder - 1, cap) + 1
+
+    # heads of the same weight that agree so far and then take a smaller part
+    for part in parts:
+        for smaller in range(HEAD_PART_MIN, min(part, remainder + 1)):
+            position += head_sets(remainder - smaller, smaller - 1)
+        remainder -= part
+    return position
+
+
 # -----------------------------------------------------------------------------
 # Decoding
 # -----------------------------------------------------------------------------
@@ -140,8 +165,13 @@ def search(bank, s0, lim, n):
 
 def job_heads(guess, lim, n):
     """Heads that the search must visit for this result, the H of a case."""
-    bound = min(lim, guess.lw - 1) if guess.found else lim
-    return head_count(bound, min(n, lim, LIM_MAX))
+    cap = min(n, lim, LIM_MAX)
+    if not guess.found:
+        return head_count(lim, cap)
+    heads = head_count(min(lim, guess.lw - 1), cap)
+    if guess.tail == 0:
+        heads = max(heads, head_position(guess.head, cap))
+    return heads
 
 
 def decode(hd_bits, mag, columns, lim):

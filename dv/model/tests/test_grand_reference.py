@@ -119,10 +119,39 @@ def test_head_counts_to_lim_max(n):
         assert reference.head_count(limit, min(n, LIM_MAX)) == heads[limit], limit
         assert reference.job_heads(reference.Guess(False), limit, n) == heads[limit], limit
 
-    # a decoded job of LW w at LIM_MAX visits the heads of weight below w
-    for weight in range(LIM_MAX + 1):
-        below = heads[weight - 1] if weight else 0
-        assert reference.job_heads(reference.Guess(True, weight, ()), LIM_MAX, n) == below, weight
+    # a decoded job whose tail is not empty visits the heads of weight below LW
+    for weight in range(1, LIM_MAX + 1):
+        ranks = (weight,) if weight <= 8 else (weight - 1, 1)
+        if max(ranks) <= n:
+            guess = reference.Guess(True, weight, ranks)
+            assert reference.job_heads(guess, LIM_MAX, n) == heads[weight - 1], weight
+
+
+# Every head of weight at most this limit is placed by head_position. Past it
+# at n = 256 the check takes about ten seconds more.
+HEAD_POSITION_LIMIT = {17: LIM_MAX, 24: LIM_MAX, 256: 96}
+
+
+@pytest.mark.parametrize("n", LENGTHS)
+def test_empty_tail_heads_to_lim_max(n):
+    heads = np.cumsum(distinct_sums(9, n))
+    for index, head in enumerate(model_heads(n)):
+        weight = sum(head)
+        if weight > HEAD_POSITION_LIMIT[n]:
+            break
+        assert reference.head_position(head, min(n, LIM_MAX)) == index + 1, head
+
+        # the result's own head and every head before it, which include all
+        # heads of weight below LW
+        guess = reference.Guess(True, weight, head)
+        assert reference.job_heads(guess, LIM_MAX, n) == index + 1, head
+        assert index + 1 > (heads[weight - 1] if weight else 0), head
+
+        # the same head with a tail visits only the heads below its LW
+        for tail in ((1,), (8, 2)):
+            if weight + sum(tail) <= LIM_MAX:
+                guess = reference.Guess(True, weight + sum(tail), head + tail)
+                assert reference.job_heads(guess, LIM_MAX, n) == heads[weight + sum(tail) - 1], head
 
 
 @pytest.mark.parametrize("n", LENGTHS)
@@ -166,14 +195,57 @@ def test_guess_order_within_one_weight():
     assert weight_19[0] == (6, 5, 4, 3, 1)
 
 
-@pytest.mark.parametrize("rank, heads, before", [(64, 2829, 296), (60, 1886, 203), (40, 206, 25)])
-def test_single_flip_heads(rank, heads, before):
-    # a one-part head is the last of its weight, so H leaves out the heads before it
+@pytest.mark.parametrize("rank, below, before", [(64, 2829, 296), (60, 1886, 203), (40, 206, 25)])
+def test_single_flip_heads(rank, below, before):
+    # a one-part head is the last of its weight, so H takes every head of
+    # weight up to the rank
     guess = reference.Guess(True, rank, (rank,))
-    assert reference.job_heads(guess, 64, 256) == heads
     same_weight = sorted(reference.distinct_partitions(rank, 64, reference.HEAD_PART_MIN))
     assert same_weight.index((rank,)) == before == len(same_weight) - 1
-    assert heads + before + 1 == reference.head_count(rank, 64)
+    assert reference.head_count(rank - 1, 64) == below
+    assert reference.job_heads(guess, 64, 256) == below + before + 1 == reference.head_count(rank, 64)
+
+
+def test_job_heads_rank_64():
+    # n = 256, LIM = 64: 2,829 heads of weight 63 or less, and (64) is the
+    # last of the 297 heads of weight 64
+    assert reference.head_count(63, 64) == 2829
+    assert reference.head_position((64,), 64) == 3126
+    assert reference.job_heads(reference.Guess(True, 64, (64,)), 64, 256) == 3126
+    assert reference.job_heads(reference.Guess(True, 64, (63, 1)), 64, 256) == 2829
+    assert reference.job_heads(reference.Guess(False), 64, 256) == 3126
+
+    # two flips at ranks 34 and 30 leave 58 heads of weight 64 after (34 30)
+    assert reference.head_position((34, 30), 64) == 3126 - 58
+    assert reference.job_heads(reference.Guess(True, 64, (34, 30)), 64, 256) == 3068
+
+
+def test_job_heads_by_hand_n16():
+    # heads at n = 16, parts 9 to 16, by weight:
+    #   0      ()                                   1 in all
+    #   9-16   (9) to (16)                          9
+    #   17-18  none
+    #   19     (10 9)                               10
+    #   20     (11 9)                               11
+    #   21     (11 10) (12 9)                       13
+    #   22     (12 10) (13 9)                       15
+    #   23     (12 11) (13 10) (14 9)               18
+    #   24     (13 11) (14 10) (15 9)               21
+    def heads(lw, ranks, lim=30):
+        return reference.job_heads(reference.Guess(True, lw, ranks), lim, 16)
+
+    assert heads(0, ()) == 1
+    assert heads(1, (1,)) == 1
+    assert heads(9, (9,)) == 2
+    assert heads(16, (16,)) == 9
+    assert heads(22, (12, 10)) == 14
+    assert heads(22, (13, 9)) == 15
+    assert heads(23, (13, 9, 1)) == 15
+    assert heads(24, (14, 10), lim=24) == 20
+    assert heads(24, (15, 9), lim=24) == 21
+    assert heads(24, (14, 9, 1), lim=24) == 18
+    assert reference.job_heads(reference.Guess(False), 22, 16) == 15
+    assert reference.job_heads(reference.Guess(False), 18, 16) == 9
 
 
 def test_parts_capped_by_n():
@@ -265,11 +337,11 @@ def test_decode_hand_made():
 
 
 def test_job_heads():
-    found = reference.Guess(True, 18, (18,))
-    assert reference.job_heads(found, 64, 256) == 10
-    assert reference.job_heads(reference.Guess(True, 16, (16,)), 64, 256) == 8
+    assert reference.job_heads(reference.Guess(True, 18, (18,)), 64, 256) == 11
+    assert reference.job_heads(reference.Guess(True, 16, (16,)), 64, 256) == 9
+    assert reference.job_heads(reference.Guess(True, 18, (10, 8)), 64, 256) == 10
     assert reference.job_heads(reference.Guess(False), 64, 256) == 3126
-    assert reference.job_heads(reference.Guess(True, 0, ()), 64, 256) == 0
+    assert reference.job_heads(reference.Guess(True, 0, ()), 64, 256) == 1
     assert reference.job_heads(reference.Guess(False), 0, 256) == 1
 
 
