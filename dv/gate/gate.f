@@ -1,6 +1,7 @@
 rtl/hdo_pkg.sv
 rtl/hdo_ram_sp_model.sv
 dv/gate/gate_macros.sv
++incdir+dv/gate
 dv/tb/tb_top_pkg.sv
 dv/tb/tb_axis_source.sv
 dv/tb/tb_axis_sink.sv

@@ -2,21 +2,16 @@
 // tb_comb_commands.svh : stim commands of the combining buffer testbench
 // =============================================================================
 
-// Included in the body of tb_comb_top, whose components, monitor and
-// scoreboard it drives.
+// Included in the body of each combining buffer testbench that replays a case,
+// after tb_comb_bench.svh, whose components and scoreboard it drives.
 
   // ---------------------------------------------------------------------------
   // Case commands
   // ---------------------------------------------------------------------------
+  // The source's idle output follows its queue through a continuous assign,
+  // which a change of the queue alone does not update, so the queue is read
   task automatic wait_taken();
-    while (!source_idle) @(negedge clk);
-  endtask
-
-  // Every beat given so far has left m_axis
-  task automatic wait_out();
-    waiting = 1;
-    do @(negedge clk); while (!source_idle || in_block() != 0 || apb_busy);
-    waiting = 0;
+    while (u_source.queue.size() != 0 || s_axis_tvalid) @(negedge clk);
   endtask
 
   // The first command after a reset starts at once
@@ -57,43 +52,6 @@
            command.mask
            ));
   endfunction
-
-  task automatic flip_bit(input command_t command);
-    @(negedge clk);
-    if (command.memory == 0)
-      u_dut.u_store.g_bank[0].u_ram.u_model.mem[command.word][command.bit_index] =
-        ~u_dut.u_store.g_bank[0].u_ram.u_model.mem[command.word][command.bit_index];
-    else
-      u_dut.u_store.g_bank[1].u_ram.u_model.mem[command.word][command.bit_index] =
-        ~u_dut.u_store.g_bank[1].u_ram.u_model.mem[command.word][command.bit_index];
-  endtask
-
-  // Beats that have not left m_axis when rst_n falls are dropped up to the
-  // matching X of expect.txt. The next command starts in the first cycle after.
-  task automatic apply_reset(input command_t command);
-    int dropped;
-    @(negedge clk);
-    rst_n   = 1'b0;
-    dropped = scoreboard.drop_to_reset();
-    if (dropped < 0)
-      fail($sformatf("stim.txt line %0d: X without its X in expect.txt", command.line));
-    else
-      $display(
-          "reset at cycle %0d for %0d cycles, %0d expected beats dropped",
-          cycle,
-          command.count,
-          dropped
-      );
-    tracker.clear();
-    outgoing.delete();
-    u_source.flush();
-    rate_previous = -1;
-    if (window_open) window++;
-    window_open = 0;
-    repeat (command.count) @(negedge clk);
-    rst_n  = 1'b1;
-    prompt = 1;
-  endtask
 
   task automatic run_commands();
     command_t command;
