@@ -276,7 +276,7 @@ $(CHAIN_RESULTS): $(RESULTS)/top/comb_chain/%.rc:
 	@if [ ! -f $(CHAIN_TB_LIST) ]; then \
 	  echo "$(CHAIN_TB_LIST) not found" > $(@:.rc=.log); echo 2 > $@; \
 	else \
-	  $(call run_logged,$@,$(call sim_run,$(CHAIN_TB_LIST),$(CHAIN_TB_TOP),hdo_comb_top,$(call case_args,comb_chain/$*))); \
+	  $(call run_logged,$@,$(call sim_run,$(CHAIN_TB_LIST),$(CHAIN_TB_TOP),tb_comb_chain_dut,$(call case_args,comb_chain/$*))); \
 	fi
 
 else ifeq ($(TEST_SIM),verilator)
@@ -427,25 +427,26 @@ FORMAL_SRC     ?= formal
 FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS    := $(sort $(wildcard $(FORMAL_SRC)/*/*.sby))
 
-# Each proof file runs its tasks on JOBS processes within FORMAL_TIMEOUT
-# seconds, and formal.py reports every task, so a task cut off by the limit
-# has no verdict and fails.
+# Every task of every proof file runs as a process of its own, JOBS at a time,
+# each within FORMAL_TIMEOUT seconds, and formal.py reports every task, so a
+# task cut off by the limit has no verdict and fails.
+#   formal_task JOB [TASK]
+formal_task = job=$$1; task=$${2:-}; name=$$(basename $$(dirname $$job)); \
+  label=$$name$${task:+_$$task}; log=$(abspath $(FORMAL_DIR))/$$label.log; \
+  echo "formal $$label"; rc=0; \
+  (cd $$(dirname $$job) && timeout --kill-after=10 $(FORMAL_TIMEOUT) \
+    sby -f -j 1 --prefix $(abspath $(FORMAL_DIR))/$$name $$(basename $$job) $$task) \
+    > $$log 2>&1 || rc=$$?; \
+  if [ $$rc = 124 ] || [ $$rc = 137 ]; then \
+    echo "formal $$label: cut off after $(FORMAL_TIMEOUT) s, see $$log"; \
+  fi
+
 formal:
 	@rm -rf $(FORMAL_DIR)
 	@mkdir -p $(FORMAL_DIR)
 	@if [ -z "$(FORMAL_JOBS)" ]; then echo "formal: no proof found"; exit 1; fi
-	@for job in $(FORMAL_JOBS); do \
-	  name=$$(basename $$(dirname $$job)); \
-	  log=$(abspath $(FORMAL_DIR))/$$name.log; \
-	  echo "formal $$name"; \
-	  rc=0; \
-	  (cd $$(dirname $$job) && timeout --kill-after=10 $(FORMAL_TIMEOUT) \
-	    sby -f -j $(JOBS) --prefix $(abspath $(FORMAL_DIR))/$$name $$(basename $$job)) \
-	    > $$log 2>&1 || rc=$$?; \
-	  if [ $$rc = 124 ] || [ $$rc = 137 ]; then \
-	    echo "formal $$name: cut off after $(FORMAL_TIMEOUT) s, see $$log"; \
-	  fi; \
-	done
+	@python3 dv/run/formal.py --list $(FORMAL_JOBS) | \
+	  xargs -P $(JOBS) -L 1 bash -c '$(formal_task)' formal_task
 	@python3 dv/run/formal.py --dir $(FORMAL_DIR) $(FORMAL_JOBS) | tee $(FORMAL_DIR)/summary.txt
 
 # -----------------------------------------------------------------------------
@@ -500,6 +501,7 @@ synth:
 # check.
 LAYOUT_CONFIG_hdo_top       := pnr/config.mk
 LAYOUT_CONFIG_hdo_grand_top := pnr/grand/config.mk
+LAYOUT_CONFIG_hdo_comb_top  := pnr/comb/config.mk
 
 LAYOUT_CONFIG  := $(LAYOUT_CONFIG_$(TOP))
 LAYOUT_DIR     := $(BUILD)/pnr/$(TOP)
@@ -508,7 +510,7 @@ LAYOUT_FLOW    := $(LAYOUT_DIR)/reports/asap7/$(TOP)/base
 NUM_CORES      ?= 4
 
 # Blocks that make pnr takes, in order
-PNR_TOPS       ?= hdo_top hdo_grand_top
+PNR_TOPS       ?= hdo_top hdo_grand_top hdo_comb_top
 
 layout:
 	@if [ -z "$${FLOW_HOME:-}" ]; then \
@@ -572,6 +574,7 @@ GATE_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdce
 GATE_RUN_hdo_top       := dv/gate/gate.f tb_gate_reset tb_gate golay_bgwg
 GATE_RUN_hdo_grand_top := dv/gate/grand_gate.f tb_grand_gate_reset tb_grand_gate \
                           grand/directed_codes
+GATE_RUN_hdo_comb_top  := dv/gate/comb_gate.f tb_comb_gate_reset tb_comb_gate comb/exact_0
 GATE_LIST        := $(word 1,$(GATE_RUN_$(TOP)))
 GATE_CASE        ?= $(word 4,$(GATE_RUN_$(TOP)))
 
@@ -643,7 +646,7 @@ gate-test:
 	  timeout --kill-after=10 $(TEST_TIMEOUT) \
 	    $(call gate_sim_run,$(GATE_LIST),$(GATE_NETLIST),$$top,$(GATE_CELL_MODELS),$$args) \
 	    > $$log 2>&1 || rc=$$?; \
-	  verdict=$$(grep -E '^GATE (RESET|CASE [^ ]+) (PASS|FAIL)' $$log | tail -n 1); \
+	  verdict=$$(grep -E '^GATE (RESET|CASE [^ ]+) (PASS|FAIL)' $$log | tail -n 1 || true); \
 	  if [ $$rc = 0 ] && [[ "$$verdict" == *" PASS"* ]]; then \
 	    echo "gate-test $$name$${case:+ $$case}: PASS, $$verdict"; \
 	  else \

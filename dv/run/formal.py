@@ -77,9 +77,18 @@ def task_result(workdir):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--dir", required=True, help="folder of the task directories")
+    parser.add_argument("--dir", help="folder of the task directories")
+    parser.add_argument("--list", action="store_true", help="print each file and task, to run")
     parser.add_argument("jobs", nargs="+", help=".sby files that were run")
     args = parser.parse_args()
+
+    if args.list:
+        for job in args.jobs:
+            for task in task_names(job):
+                print(f"{job} {task}".rstrip())
+        return 0
+    if not args.dir:
+        parser.error("--dir is needed unless --list is given")
 
     failed = 0
     print(f"{'Task':24} {'Result':10} {'Time':>7}  {'Proof':34} Engine")
