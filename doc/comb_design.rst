@@ -110,7 +110,10 @@ pushed and cleared at the commit of the last such packet. The entry decision of
 a COMBINE or FINAL is then taken from an entry that no packet in flight can
 change. A release marks the youngest queued packet of its process, or the one
 being pushed in the same cycle, and the commit of a marked packet leaves its
-entry invalid.
+entry invalid. The commit of the queue head in the access cycle of a release is
+applied first and is not marked. When no other packet of the process is queued
+or being pushed, the release invalidates the entry at the end of the access
+cycle, after that cycle's commit.
 
 3 Budgets
 =========
@@ -136,7 +139,10 @@ packet, which loses one cycle, and an input gap loses at most one more.
 A COMBINE that follows a packet of its own process is held until that packet
 commits. When the earlier packet's last beat is accepted in cycle L, it commits
 in L + 4, the busy bit is clear from L + 5, and the new SOF is accepted in
-L + 5, or in L + 6 after a phase slip. The target is L + 7 (D + 4).
+L + 5, or in L + 6 after a phase slip. When the COMBINE cuts the earlier
+packet, L is the cycle of the close, which is accepted in the first cycle the
+SOF is in the input register, and the same bounds hold. The target is L + 7
+(D + 4).
 
 3.4 Timing
 ----------
@@ -144,4 +150,5 @@ L + 5, or in L + 6 after a phase slip. The target is L + 7 (D + 4).
 The longest paths are the admission decision in s0 (entry and busy lookup by
 process, phase and credit check, into the pipeline enables and
 ``s_axis_tready``), and the s2 combine (RAM read data, parity, table lookup and
-an 8-bit add with clip). ``s_axis_tready`` is formed from registered state only.
+an add with clip). The sum d + v' reaches ±158 with a legal table, so it is
+formed in 9 bits ahead of the clip. ``s_axis_tready`` is formed from registered state only.

@@ -104,7 +104,8 @@ following hold.
   (credits), so the pipeline never stalls.
 * If the beat reads or writes memory, the cycle's phase equals its bank: the
   free-running cycle count plus the beat number b is even. The cycle count
-  starts at zero when the reset ends.
+  is zero in the first cycle after the internal reset ends, two cycles after
+  ``rst_n`` rises (section 9).
 * If it is the SOF beat of a COMBINE or FINAL packet of process p, no packet of
   process p is in flight (the interlock of section 6.3).
 * If it is a SOF beat that cuts a packet still in flight, that packet has been
@@ -179,8 +180,8 @@ compression-loss target of section 11.
 ==========  ====================================
 Field       Reset value
 ==========  ====================================
-T1 to T7    3, 6, 10, 16, 24, 36, 54
-R0 to R7    1, 4, 8, 13, 20, 30, 45, 68
+T1 to T7    4, 7, 11, 15, 21, 29, 43
+R0 to R7    1, 5, 8, 12, 17, 25, 33, 50
 ==========  ====================================
 
 5.4 Output value
@@ -220,17 +221,20 @@ forwarded bit for bit.
 
 A SOF beat that cuts a packet first closes it from the input register, which
 takes one pipeline slot without a beat, and only then is checked for
-admission. A COMBINE that cuts a packet of its own process therefore waits for
+admission. The close is accepted in the first cycle in which the SOF is in the
+input register, with no credit or phase condition. A COMBINE that cuts a packet of its own process therefore waits for
 that packet's commit and never waits on itself. A packet whose input stops in
 the middle of the frame stays in flight until its end is known.
 
 6.2 Commit
 ----------
 
-A packet is in flight from the admission of its SOF beat until its commit.
-It commits in the first cycle in which its end is known and its last memory
-write has been issued, at the same point of the pipeline for packets that do
-not write. Packets commit in admission order, at most one a cycle. The entry
+A packet is in flight from the cycle in which its SOF beat is accepted until
+the end of its commit cycle, both included. It commits in the first cycle in
+which its end is known and its last memory write has been issued, at the same
+point of the pipeline for packets that do not write. That is 4 cycles after the
+acceptance of its last beat, or of the close of section 6.1 for a packet cut by
+a SOF. Packets commit in admission order, at most one a cycle. The entry
 table changes only at commits and releases. Every packet, PASS included, takes
 part in the interlock and in releases.
 
@@ -266,7 +270,9 @@ one is ignored with PSLVERR. Writes to read-only registers are ignored without
 error. Write-only registers and reserved bits read as zero. A write updates
 only the bytes whose PSTRB bit is set. Every transfer completes in its first
 access cycle (no wait state), and a write takes effect at the end of that
-cycle.
+cycle. The one exception is a transfer that meets a reset: ``pready`` stays low
+while the logic is in reset (section 9), and a transfer begun then completes in
+the second cycle after the reset ends, with one wait state.
 
 =======  ==================  ======  ==========  =================================
 Offset   Name                Access  Reset       Content
@@ -314,10 +320,11 @@ reads as zero. The reset values are those of section 5.3.
   every process when ALL is one (ALL counts only with PSTRB[1] set). A write
   with PSTRB[0] clear does nothing.
 * A write to QTHRESH0, QTHRESH1, QLEVEL0 or QLEVEL1 is refused with PSLVERR
-  and changes nothing while any entry is valid or any packet is in flight in its
-  access cycle, because stored codes are only meaningful under the table that
-  wrote them. A packet admitted in the access cycle of an accepted table write is
-  processed with the new table.
+  and changes nothing while any entry is valid, or while a packet admitted before
+  its access cycle is in flight in that cycle (its commit cycle included),
+  because stored codes are only meaningful under the table that wrote them. A
+  packet admitted in the access cycle of an accepted table write is processed
+  with the new table.
 * ENTRYp reads zero while entry p is invalid. NB_M1 and COPIES are set by the
   commit that leaves the entry valid.
 * The counters are 32 bits wide, saturate at 0xFFFFFFFF and are cleared by any
@@ -342,8 +349,9 @@ event may or may not include it.
 ======================
 
 The events are listed in the following table. A packet raises each of its
-events at most once, in its commit cycle, except PARITY, which is raised for
-each failing half in the cycle its word is checked.
+events at most once, in its commit cycle. PARITY is raised for each failing
+half two cycles after the acceptance of its beat, and a beat forwarded bit for
+bit is counted in BEATS_PASSED three cycles after its acceptance.
 
 ===========  ==================================================================
 Event        Raised when
@@ -357,7 +365,8 @@ NO_COPY      A COMBINE or FINAL packet finds its entry invalid
 Each event increments its counter and sets its IRQ_STATUS bit. Both halves of
 one word can fail in one cycle, and each counts. PARITY_LOG records the
 process, the beat number and the half of a PARITY event when its VALID is
-clear, and then holds it until software clears VALID. When both halves of a
+clear, and then holds it until software clears VALID. Clearing VALID leaves
+the other fields as they are. When both halves of a
 word fail while VALID is clear, half 0 is logged.
 
 ``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
@@ -371,7 +380,8 @@ clears the counters, PARITY_LOG and IRQ_STATUS, and sets the quantizer table to
 its reset values. A beat that was partly sent is cut off, and the stream peers
 are expected to share the reset. While ``rst_n`` is low, and for the two cycles
 that the synchronizer adds after it rises, ``s_axis_tready``, ``m_axis_tvalid``
-and ``pready`` are low. An APB write that had not completed is not performed.
+and ``pready`` are low. ``s_axis_tready`` rises one cycle later than that at
+the earliest, because it is formed from the input register's state. An APB write that had not completed is not performed.
 
 RAM contents survive reset but are never read before a new write (section 5.5).
 The RAM address, data and enables are driven by flops that are reset
@@ -422,15 +432,20 @@ Target                 Value
 =====================  =========================================================
 Clock                  600 MHz at the ASAP7 slow corner, after synthesis and
                        after layout at both corners
-Latency                With ``m_axis_tready`` held high, a beat is presented on
-                       ``m_axis`` at most 6 cycles after its acceptance
+Latency                With ``m_axis_tready`` held high since the output FIFO
+                       was last empty, a beat is presented on ``m_axis`` at most
+                       6 cycles after its acceptance
 Rate                   With ``m_axis_tready`` and ``s_axis_tvalid`` held high,
-                       COMBINE packets of distinct processes are accepted at one
-                       beat a cycle with at most one idle cycle per packet, and
-                       with none for even NB
-Same process           A COMBINE packet that follows one of its own process back
-                       to back has its first beat accepted at most 7 cycles
-                       (D + 4) after the earlier packet's last beat
+                       COMBINE packets, each of a process other than those of
+                       the four packets before it, are accepted at one beat a
+                       cycle with at most one idle cycle per packet, and with
+                       none for even NB
+Same process           With ``m_axis_tready`` held high, a COMBINE packet that
+                       follows one of its own process back to back has its first
+                       beat accepted at most 7 cycles after the acceptance of
+                       the earlier packet's last beat, or of its close when the
+                       COMBINE cuts it (D + 4, with D = 3 the distance from a
+                       read to the write of the same beat)
 Exactness              3,000 packets over random processes, operations, NB (1 to
                        32) and SHIFT, with random gaps and backpressure on both
                        streams and random releases: every output beat, the entry
