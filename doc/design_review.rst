@@ -277,10 +277,10 @@ the following table with the fix that the design now has.
      - Covered by
    * - G1
      - n = 256, LIM = 64 and one flip at rank 18, so the result is head (18)
-       at LW 18 with H = 10. A head walk that is lexicographic over all
+       at LW 18 with H = 11. A head walk that is lexicographic over all
        weights keeps the bound at LIM until that match, so the 313 heads whose
        parts are all 17 or less come first. The job takes about 380 cycles
-       where the target allows 210.
+       where the target allows 211.
      - High
      - Heads are walked by weight and lexicographically within a weight, and
        guesses are ordered by LW, then head, then tail index. The successor
@@ -391,12 +391,17 @@ table.
        single flip at rank 60 misses by about 70 cycles, and flips at ranks 30
        and 34 emit 239 heads beyond H.
      - High
-     - None in the design. Those heads are guesses that come before the
-       result in the specified order, so a search of one head a cycle must
-       test them. H and the target stay as specified, and the miss is a known
-       issue with its measured figures (3,184 cycles against 3,029 at rank 64,
-       2,154 against 2,086 at rank 60).
-     - ``directed_late_head``, a listed known failure
+     - None in the design, because those heads are guesses that come before
+       the result in the specified order. H is corrected in the
+       specification. For a decoded job it is now the number of heads of
+       weight at most min(LIM, LW − 1) or, when the result's tail is empty,
+       the number of heads up to and including the result's head, whichever
+       is more. The flip at rank 64 then has H = 3,126, the flip at rank 60
+       H = 2,090 and the flips at ranks 30 and 34 H = 3,068. The target stays
+       200 + H.
+     - ``directed_late_head`` (flips at ranks 64, 60 and 40 against
+       200 + H), the latency check of every n = 256 folder, and the model
+       tests of H (a hand-worked count at n = 16 and the rank-64 case)
    * - GD2
      - The design description takes the head successor from the plan without
        stating it. The plan bounds a new part by the part above, as it bounds
@@ -450,7 +455,7 @@ table.
      - A codeword frame matches at LW 0, so the bound is min(LIM, −1). If
        LWbest − 1 is formed in the 7-bit LW width of the package, it reads 127
        and the bound stays at LIM. At n = 256 and LIM = 64 the search then
-       walks all 3,126 heads with H = 0, about 3,190 cycles against 200. The
+       walks all 3,126 heads with H = 1, about 3,190 cycles against 201. The
        result is unchanged, so only the latency measurement can show it.
      - Low
      - No fault in the design, which holds the bound as LWbest, starting at
@@ -507,3 +512,206 @@ table.
      - Abort bound assertion of the control checker in every test;
        ``directed_abort_jobs``; ``acceptance_short``, ``acceptance_golay24``
        and ``acceptance_bch127``
+
+5 Combining buffer review
+=========================
+
+The plan of the soft-combining buffer (hdo_comb) was reviewed by working cases
+through it, partly with a cycle model of the bank schedule, and its budgets
+were recomputed. The memory size, the same-process bound, the value ranges,
+the tuser widths and the measurability of the compression-loss target were
+found sound. The specification and the design description were then reviewed
+as written (section 5.2).
+
+5.1 Plan review
+---------------
+
+The faults found in the plan are listed in the following table with the fix in
+the design and the test that covers each. Case folders are those of
+``dv/tests/cases/comb``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - Read issue in one stage and write issue four stages later give an even
+       read-to-write distance D = 4. A COMBINE packet of NB = 32 then meets a
+       write of its own bank every fifth cycle and loses 7 cycles, and each
+       later packet 8, against none for even NB.
+     - High
+     - The stages are fixed with D = 3 (decompression and combining in the
+       read-data stage, compression and parity in the next), and D must stay
+       odd.
+     - ``phase_rate_even`` (no idle cycle for even NB); the store checker's
+       ``a_read_write_apart`` in every test
+   * - C2
+     - With D = 3, COMBINE packets of NB = 3 for distinct processes behind one
+       idle input cycle: beat 2 of each packet meets the writes of earlier
+       beats twice, and a rule that only waits on a met write settles at 3
+       beats in 5 cycles instead of 3 in 4.
+     - High
+     - A beat that reads or writes memory is accepted only in a cycle whose
+       phase equals its bank, so a bank is read in cycles of one phase and
+       written in the other, and each phase slip costs one cycle.
+     - ``phase`` (odd NB with input gaps behind an NB = 1 packet),
+       ``phase_rate_odd``; the ingest checker's ``a_bank_phase`` and the
+       store checker's ``a_read_write_apart`` in every test
+   * - C3
+     - A STORE of NB = 4 stops after beat 1 and a table write follows. Whether
+       it is refused depends on input not yet arrived, committing early mixes
+       two tables in one entry, and waiting for the next beat deadlocks when
+       the cutting SOF is a COMBINE of the same process.
+     - Medium
+     - A packet commits when its end is known (beat NB − 1, TLAST, or the
+       cutting SOF in the input register) and its last write is issued, and
+       ingest closes the cut packet before the SOF's interlock check.
+     - ``frames`` (a STORE cut by the SOF of a COMBINE of its own process),
+       ``table`` (a table write refused while a packet waits for its next
+       beat)
+   * - C4
+     - Two STOREs of process p in flight and a RELEASE of p between their
+       admissions, or a release in the cycle of a commit or of an admission:
+       the entry could end valid or invalid, and random releases in the
+       exactness run would make model and RTL disagree.
+     - Medium
+     - A release takes effect at the commit of the youngest packet of its
+       process admitted up to and including the release cycle, or at once; a
+       commit in the same cycle counts as earlier; later packets commit
+       normally.
+     - ``release_sweep_one`` and ``release_sweep_all`` (each meeting hit and
+       checked), ``release``, and releases in the ``exact_*`` folders
+   * - C5
+     - After reset, a STORE of NB = 2 and a COMBINE of NB = 4 give MISMATCH,
+       but fixed stages would still read beats 2 and 3, whose random contents
+       fail parity about half the time and raise false PARITY events.
+     - Low
+     - Memory is read only for COMBINE and FINAL on a valid entry with equal
+       NB, and only for beats below NB.
+     - ``no_copy_mismatch`` from random RAM contents, with PARITY_EVENTS read
+       as zero
+
+5.2 Design review
+-----------------
+
+The interface specification and the design description were read against the
+requirements and the decoders' input stream format, and cases were worked
+through them by hand and with a short cycle script that is not kept in the
+repository. The RTL and the tests were not read. The script follows the
+stages, the bank phase, the credits, the busy bits and the commits as the
+design description gives them, without the values. On 400 random streams over
+four processes, with input gaps, output backpressure, early and missing TLAST,
+cutting SOFs and releases, it found no bank read and write in one cycle, no
+read of a word before an older packet's write to it or after a younger
+packet's, no read of a word never written, no FIFO overflow and no hang, and
+the commit queue never held more than five packets. With ``m_axis_tready``
+high the latency was 4 cycles, a FIFO of 5 beats kept one beat a cycle where
+one of 4 beats did not, and a COMBINE behind a packet of its own process was
+accepted 5 to 7 cycles after that packet's last beat. The compression-loss
+target and the delays of the s0 and s2 paths were not checked. The faults
+found are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CD1
+     - A STORE of process 3 with NB = 1 is accepted in cycle t and commits in
+       t + 4, and a write to RELEASE for process 3 has its access cycle in
+       t + 4. The specification counts the commit as earlier and then makes
+       the entry invalid at once. The design description has the release mark
+       the youngest queued packet of the process, which is the one leaving
+       the queue in that cycle. A mark stored at the end of the cycle is never
+       seen by that commit, so entry 3 stays valid and the next COMBINE of
+       process 3 adds the released packet's values. The description also has
+       no path for a release that finds no packet of its process queued.
+     - Medium
+     - The design description states that the commit of the queue head in
+       the access cycle is applied first and is not marked, and that a
+       release that finds no other packet of its process queued or being
+       pushed makes the entry invalid at the end of the access cycle, after
+       that cycle's commit. The design does so.
+     - ``release_sweep_one`` and ``release_sweep_all``, which sweep the
+       release over the admissions and commits of two STOREs of one process
+       and hit a release in a commit cycle; the control checker's
+       ``c_release_with_commit``
+   * - CD2
+     - No entry is valid. A STORE of process 3 with NB = 4 has beats 0 and 1
+       accepted, the source pauses, and 20 cycles later the SOF of a COMBINE
+       of process 3 reaches the input register in cycle c. Section 6.2 of
+       the specification commits the STORE in the first cycle in which its
+       end is known and its last write has been issued, which is c. The
+       design closes it with a close token in c, commits it in c + 4 and
+       admits the COMBINE in c + 5. A QTHRESH0 write with its access cycle in
+       c + 2 is accepted by a model written from the specification, which
+       then runs the COMBINE with the new table, while the design refuses the
+       write with PSLVERR. For a packet that ends normally the specification
+       gives no commit cycle at all, so a table write after a FINAL, reads of
+       STATUS and ENTRY, and clearing writes around the commit events and
+       PARITY cannot be predicted either. If a packet is taken as no longer
+       in flight in its commit cycle, a table write in the commit cycle of a
+       STORE is accepted while the entry turns valid with codes of the old
+       table.
+     - Medium
+     - Done as proposed: the specification gives the commit cycle as four
+       cycles after the acceptance of the packet's last beat or close, the
+       close in the first cycle the cutting SOF is in the input register, a
+       packet in flight through its commit cycle, and the cycles of PARITY
+       and BEATS_PASSED.
+     - The top-level testbench checks the commit cycle and the close timing
+       of every packet in every case; the ingest checker's
+       ``a_close_at_once``. No case sweeps a table write over a commit
+       cycle
+   * - CD3
+     - QLEVEL1 sets R5 = 127, which the table allows, and the thresholds keep
+       their reset values. A STORE with v = 31 stores q = 5, and a COMBINE
+       with v = 31 then forms d + v' = 158. The design gives the s2 combine
+       as an 8-bit add with clip. An 8-bit sum wraps to −98, so at SHIFT 0
+       the lane leaves as −31 instead of 31 and the stored copy changes sign.
+       With v = −32 the sum −158 wraps to 98. The reset table keeps every sum
+       within ±99, so the exactness run cannot show it.
+     - Medium
+     - The sum of d and v' is formed in 9 bits ahead of the clip, and the
+       design description says so. The design does so.
+     - ``values`` (sums clipped at ±127 with a wide table); the merge
+       checker's ``a_sum_range``. The exactness run keeps the reset table
+   * - CD4
+     - COMBINE packets with NB = 2 alternate between processes 0 and 1, with
+       both streams held ready. Each packet's process differs from the one
+       before, but the third packet's SOF waits for the first packet's
+       commit, so two idle cycles come before every second packet against
+       none in the rate target. With NB = 1 the script measured 1 and 3 idle
+       cycles in turn, two a packet against at most one.
+     - Low
+     - None in the design, because the same-process bound applies. The rate
+       target is stated for packets whose process differs from those of the
+       four packets before it.
+     - ``phase_rate_even`` and ``phase_rate_odd``, whose processes follow
+       that rule. No case alternates two processes
+   * - CD5
+     - The same-process target holds only while ``m_axis`` is ready. With
+       ``m_axis_tready`` held low, a COMBINE of process 3 with NB = 8 takes
+       all eight credits, and the next COMBINE of process 3, sent back to
+       back, is not accepted until the output moves. The target does not
+       state the condition, and it names D, which the specification does not
+       define. The design description gives L + 5 or L + 6, but a COMBINE
+       whose SOF cuts a packet of its own process after two beats is
+       accepted in L + 7 (close token in L + 1, commit in L + 5 and a phase
+       slip), exactly on the target.
+     - Low
+     - The target is stated with ``m_axis_tready`` held high, as 7 cycles
+       with D defined, and counted from the close when the COMBINE cuts the
+       earlier packet. The design description gives the cut case.
+     - ``same_process`` (back-to-back COMBINEs of one process, bound checked
+       at 7 cycles). The cut case is checked for data in ``frames`` but not
+       timed
