@@ -5,7 +5,10 @@
 module hdo_comb_ctrl
   import hdo_pkg::*;
   import hdo_comb_pkg::*;
-(
+#(
+    parameter  int PROCS   = COMB_PROCS,
+    localparam int VALID_W = comb_entries_w(PROCS)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -30,8 +33,8 @@ module hdo_comb_ctrl
     input comb_token_t ingest_all_token_s0,
 
     // Entry file and interlock
-    output comb_entry_t [COMB_PROCS-1:0] ctrl_ingest_entry,
-    output logic        [COMB_PROCS-1:0] ctrl_ingest_busy,
+    output comb_entry_t [PROCS-1:0] ctrl_ingest_entry,
+    output logic        [PROCS-1:0] ctrl_ingest_busy,
 
     // Quantizer table
     output comb_table_t ctrl_merge_table,
@@ -48,14 +51,16 @@ module hdo_comb_ctrl
   // Inter-unit nets
   // ---------------------------------------------------------------------------
   logic [INFLIGHT_W-1:0] entry_regs_in_flight;
-  logic [ ENTRIES_W-1:0] entry_regs_valid_count;
+  logic [   VALID_W-1:0] entry_regs_valid_count;
   logic                  entry_regs_idle;
-  logic [COMB_PROCS-1:0] regs_entry_release;
+  logic [     PROCS-1:0] regs_entry_release;
 
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
-  hdo_comb_ctrl_regs u_regs (
+  hdo_comb_ctrl_regs #(
+      .PROCS(PROCS)
+  ) u_regs (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .psel                      (psel),
@@ -84,7 +89,9 @@ module hdo_comb_ctrl
   // ---------------------------------------------------------------------------
   // Entries and commit queue
   // ---------------------------------------------------------------------------
-  hdo_comb_ctrl_entry u_entry (
+  hdo_comb_ctrl_entry #(
+      .PROCS(PROCS)
+  ) u_entry (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .ingest_all_token_valid_s0 (ingest_all_token_valid_s0),

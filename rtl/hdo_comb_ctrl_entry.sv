@@ -5,7 +5,10 @@
 module hdo_comb_ctrl_entry
   import hdo_pkg::*;
   import hdo_comb_pkg::*;
-(
+#(
+    parameter  int PROCS   = COMB_PROCS,
+    localparam int VALID_W = comb_entries_w(PROCS)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -22,15 +25,15 @@ module hdo_comb_ctrl_entry
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Releases, in the access cycle of the write
-    input logic [COMB_PROCS-1:0] regs_entry_release,
+    input logic [PROCS-1:0] regs_entry_release,
 
     // Entry file and interlock
-    output comb_entry_t [COMB_PROCS-1:0] ctrl_ingest_entry,
-    output logic        [COMB_PROCS-1:0] ctrl_ingest_busy,
+    output comb_entry_t [PROCS-1:0] ctrl_ingest_entry,
+    output logic        [PROCS-1:0] ctrl_ingest_busy,
 
     // Status
     output logic [INFLIGHT_W-1:0] entry_regs_in_flight,
-    output logic [ ENTRIES_W-1:0] entry_regs_valid_count,
+    output logic [   VALID_W-1:0] entry_regs_valid_count,
     output logic                  entry_regs_idle
 );
 
@@ -49,8 +52,8 @@ module hdo_comb_ctrl_entry
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  comb_entry_t  [      COMB_PROCS-1:0] entries;
-  logic         [      COMB_PROCS-1:0] busy;
+  comb_entry_t  [           PROCS-1:0] entries;
+  logic         [           PROCS-1:0] busy;
   slot_t        [COMB_QUEUE_DEPTH-1:0] slots;
   logic         [          SLOT_W-1:0] head;
   logic         [          SLOT_W-1:0] tail;
@@ -66,10 +69,10 @@ module hdo_comb_ctrl_entry
   logic                                head_youngest;
   logic                                head_mark;
   logic         [          PROC_W-1:0] head_proc;
-  logic         [      COMB_PROCS-1:0] push_hit;
-  logic         [      COMB_PROCS-1:0] last_commit;
-  logic         [      COMB_PROCS-1:0] busy_next;
-  logic         [      COMB_PROCS-1:0] release_now;
+  logic         [           PROCS-1:0] push_hit;
+  logic         [           PROCS-1:0] last_commit;
+  logic         [           PROCS-1:0] busy_next;
+  logic         [           PROCS-1:0] release_now;
 
   assign push          = ingest_all_token_valid_s0 && ingest_all_token_s0.first;
   assign push_proc     = ingest_all_token_s0.job.proc;
@@ -82,7 +85,7 @@ module hdo_comb_ctrl_entry
   // A process stays busy while a packet of it is queued, counting a push of
   // the cycle and not the commit of its youngest packet. A release of a
   // process that is not busy after the cycle invalidates its entry at once.
-  for (genvar proc = 0; proc < COMB_PROCS; proc++) begin : g_proc
+  for (genvar proc = 0; proc < PROCS; proc++) begin : g_proc
     assign push_hit[proc] = push && (push_proc == PROC_W'(proc));
     assign last_commit[proc] = commit && head_youngest && (head_proc == PROC_W'(proc));
     assign busy_next[proc] = push_hit[proc] || (busy[proc] && !last_commit[proc]);
@@ -190,7 +193,7 @@ module hdo_comb_ctrl_entry
   end
 
   // An invalid entry is held at zero, so it reads zero
-  for (genvar proc = 0; proc < COMB_PROCS; proc++) begin : g_entry
+  for (genvar proc = 0; proc < PROCS; proc++) begin : g_entry
     logic commit_hit;
 
     assign commit_hit = commit && (head_proc == PROC_W'(proc)) && !commit_keep;
@@ -209,14 +212,14 @@ module hdo_comb_ctrl_entry
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  logic [ENTRIES_W-1:0] valid_count;
-  logic                 any_valid;
+  logic [VALID_W-1:0] valid_count;
+  logic               any_valid;
 
   always_comb begin
     valid_count = '0;
     any_valid   = 1'b0;
-    for (int proc = 0; proc < COMB_PROCS; proc++) begin
-      valid_count = valid_count + ENTRIES_W'(entries[proc].valid);
+    for (int proc = 0; proc < PROCS; proc++) begin
+      valid_count = valid_count + VALID_W'(entries[proc].valid);
       any_valid   = any_valid || entries[proc].valid;
     end
   end

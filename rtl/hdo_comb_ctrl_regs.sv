@@ -5,7 +5,10 @@
 module hdo_comb_ctrl_regs
   import hdo_pkg::*;
   import hdo_comb_pkg::*;
-(
+#(
+    parameter  int PROCS   = COMB_PROCS,
+    localparam int VALID_W = comb_entries_w(PROCS)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -28,11 +31,11 @@ module hdo_comb_ctrl_regs
     output comb_table_t ctrl_merge_table,
 
     // Entry file and commit queue
-    input  comb_entry_t [COMB_PROCS-1:0] entry_regs_entry,
+    input  comb_entry_t [     PROCS-1:0] entry_regs_entry,
     input  logic        [INFLIGHT_W-1:0] entry_regs_in_flight,
-    input  logic        [ ENTRIES_W-1:0] entry_regs_valid_count,
+    input  logic        [   VALID_W-1:0] entry_regs_valid_count,
     input  logic                         entry_regs_idle,
-    output logic        [COMB_PROCS-1:0] regs_entry_release,
+    output logic        [     PROCS-1:0] regs_entry_release,
 
     // Events
     input logic         [HALVES-1:0] merge_ctrl_parity_fail_s2,
@@ -67,6 +70,7 @@ module hdo_comb_ctrl_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_BEATS_PASSED = 12'h058;
   localparam logic [APB_ADDR_W-1:0] ADDR_ENTRY0 = 12'h080;
 
+  localparam int PROCESS_W = comb_process_w(PROCS);
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4844_4301;
   localparam int REG_WORDS = 48;
   localparam int LOG_VALID_BIT = 31;
@@ -151,7 +155,7 @@ module hdo_comb_ctrl_regs
   // ---------------------------------------------------------------------------
   logic [TABLE_BYTES-1:0][   LEVEL_W-1:0] table_field;
   logic [ TABLE_REGS-1:0][APB_DATA_W-1:0] table_value;
-  logic [ COMB_PROCS-1:0][APB_DATA_W-1:0] entry_value;
+  logic [      PROCS-1:0][APB_DATA_W-1:0] entry_value;
   logic [ APB_DATA_W-1:0]                 status_value;
   logic [ APB_DATA_W-1:0]                 log_value;
   logic [ APB_DATA_W-1:0]                 read_value;
@@ -178,7 +182,7 @@ module hdo_comb_ctrl_regs
     end
   end
 
-  for (genvar proc = 0; proc < COMB_PROCS; proc++) begin : g_entry_value
+  for (genvar proc = 0; proc < PROCS; proc++) begin : g_entry_value
     assign entry_value[proc] = {
       12'd0,
       entry_regs_entry[proc].copies,
@@ -189,13 +193,13 @@ module hdo_comb_ctrl_regs
     };
   end
 
-  assign status_value = {19'd0, entry_regs_valid_count, 4'd0, entry_regs_in_flight};
+  assign status_value = {19'd0, ENTRIES_W'(entry_regs_valid_count), 4'd0, entry_regs_in_flight};
   assign log_value = {
     parity_log.valid, 14'd0, parity_log.half, 3'd0, parity_log.index, 4'd0, parity_log.proc
   };
 
   assign entry_addr = (word_addr >= ADDR_ENTRY0) &&
-                      (word_addr < ADDR_ENTRY0 + APB_ADDR_W'(4 * COMB_PROCS));
+                      (word_addr < ADDR_ENTRY0 + APB_ADDR_W'(4 * PROCS));
   assign table_addr = (word_addr == ADDR_QTHRESH0) || (word_addr == ADDR_QTHRESH1) ||
                       (word_addr == ADDR_QLEVEL0) || (word_addr == ADDR_QLEVEL1);
 
@@ -222,7 +226,7 @@ module hdo_comb_ctrl_regs
       ADDR_BEATS_PASSED: read_value = count_value[COUNT_PASSED];
       default: begin
         if (entry_addr) begin
-          read_value = entry_value[word_addr[2+:PROC_W]];
+          read_value = entry_value[word_addr[2+:PROCESS_W]];
         end else begin
           mapped = 1'b0;
         end

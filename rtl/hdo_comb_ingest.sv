@@ -5,7 +5,10 @@
 module hdo_comb_ingest
   import hdo_pkg::*;
   import hdo_comb_pkg::*;
-(
+#(
+    parameter int PROCS     = COMB_PROCS,
+    parameter int BEATS_MAX = COMB_BEATS_MAX
+) (
     input logic clk,
     input logic rst_n,
 
@@ -17,8 +20,8 @@ module hdo_comb_ingest
     input  logic [COMB_TUSER_W-1:0] s_axis_tuser,
 
     // Entry file and interlock
-    input comb_entry_t [COMB_PROCS-1:0] ctrl_ingest_entry,
-    input logic        [COMB_PROCS-1:0] ctrl_ingest_busy,
+    input comb_entry_t [PROCS-1:0] ctrl_ingest_entry,
+    input logic        [PROCS-1:0] ctrl_ingest_busy,
 
     // Output credits
     input logic egress_ingest_pop,
@@ -29,78 +32,79 @@ module hdo_comb_ingest
 );
 
   localparam int CREDIT_W = $clog2(COMB_FIFO_DEPTH + 1);
+  localparam int INDEX_W = comb_index_w(BEATS_MAX);
 
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  comb_tuser_t                  in_user;
-  logic                         hold_load;
-  logic                         ready_q;
+  comb_tuser_t                in_user;
+  logic                       hold_load;
+  logic                       ready_q;
 
   // input register
-  logic                         hold_valid;
-  logic        [    BEAT_W-1:0] hold_data;
-  logic        [    DOWN_W-1:0] hold_down;
-  logic                         hold_last;
-  comb_job_t                    hold_job;
-  logic        [COMB_PROCS-1:0] hold_proc_onehot;
-  logic                         hold_op_pass;
-  logic                         hold_op_write;
-  logic                         hold_uses_entry;
-  logic                         hold_single;
-  logic                         hold_double;
+  logic                       hold_valid;
+  logic        [  BEAT_W-1:0] hold_data;
+  logic        [  DOWN_W-1:0] hold_down;
+  logic                       hold_last;
+  comb_job_t                  hold_job;
+  logic        [   PROCS-1:0] hold_proc_onehot;
+  logic                       hold_op_pass;
+  logic                       hold_op_write;
+  logic                       hold_uses_entry;
+  logic                       hold_single;
+  logic                       hold_double;
 
   // what the held beat is, fixed when it is loaded
-  logic                         hold_cut;
-  logic                         hold_start;
-  logic                         hold_packet;
-  logic                         hold_outside;
-  logic                         hold_bank;
-  logic                         hold_packet_access;
+  logic                       hold_cut;
+  logic                       hold_start;
+  logic                       hold_packet;
+  logic                       hold_outside;
+  logic                       hold_bank;
+  logic                       hold_packet_access;
 
   // packet state
-  logic                         packet_open;
-  logic                         packet_open_next;
-  logic        [      NB_W-1:0] packet_index;
-  logic        [      NB_W-1:0] packet_index_next;
-  comb_job_t                    packet_job;
-  comb_copy_e                   packet_copy;
-  logic                         packet_read;
-  logic                         packet_write;
-  logic                         packet_pass;
-  logic                         packet_final;
-  logic                         packet_penultimate;
-  logic                         packet_access_next;
-  logic                         packet_end;
-  logic                         packet_start;
-  logic                         packet_advance;
+  logic                       packet_open;
+  logic                       packet_open_next;
+  logic        [ INDEX_W-1:0] packet_index;
+  logic        [ INDEX_W-1:0] packet_index_next;
+  comb_job_t                  packet_job;
+  comb_copy_e                 packet_copy;
+  logic                       packet_read;
+  logic                       packet_write;
+  logic                       packet_pass;
+  logic                       packet_final;
+  logic                       packet_penultimate;
+  logic                       packet_access_next;
+  logic                       packet_end;
+  logic                       packet_start;
+  logic                       packet_advance;
 
   // entry decision and admission
-  logic        [COMB_PROCS-1:0] entry_valid;
-  logic        [COMB_PROCS-1:0] entry_match;
-  logic                         entry_valid_sel;
-  logic                         entry_match_sel;
-  logic                         busy_sel;
-  comb_copy_e                   start_copy;
-  logic                         start_read;
-  logic                         start_access;
-  logic                         start_end;
-  logic                         phase_q;
-  logic                         phase_ok;
-  logic                         start_ok;
-  logic                         packet_ok;
-  logic                         beat_go;
-  logic                         close_go;
+  logic        [   PROCS-1:0] entry_valid;
+  logic        [   PROCS-1:0] entry_match;
+  logic                       entry_valid_sel;
+  logic                       entry_match_sel;
+  logic                       busy_sel;
+  comb_copy_e                 start_copy;
+  logic                       start_read;
+  logic                       start_access;
+  logic                       start_end;
+  logic                       phase_q;
+  logic                       phase_ok;
+  logic                       start_ok;
+  logic                       packet_ok;
+  logic                       beat_go;
+  logic                       close_go;
 
   // credits
-  logic        [  CREDIT_W-1:0] credit_q;
-  logic                         credit_avail;
-  logic        [  CREDIT_W-1:0] credit_up;
-  logic        [  CREDIT_W-1:0] credit_down;
-  logic                         credit_up_nonzero;
-  logic                         credit_down_nonzero;
+  logic        [CREDIT_W-1:0] credit_q;
+  logic                       credit_avail;
+  logic        [CREDIT_W-1:0] credit_up;
+  logic        [CREDIT_W-1:0] credit_down;
+  logic                       credit_up_nonzero;
+  logic                       credit_down_nonzero;
 
-  comb_token_t                  token;
+  comb_token_t                token;
 
   // ---------------------------------------------------------------------------
   // Input register
@@ -142,7 +146,7 @@ module hdo_comb_ingest
     end else if (hold_load) begin
       hold_last          <= s_axis_tlast;
       hold_job           <= in_user.job;
-      hold_proc_onehot   <= COMB_PROCS'(1) << in_user.job.proc;
+      hold_proc_onehot   <= PROCS'(1) << in_user.job.proc;
       hold_op_pass       <= (in_user.job.op == OP_PASS);
       hold_op_write      <= (in_user.job.op inside {OP_STORE, OP_COMBINE});
       hold_uses_entry    <= (in_user.job.op inside {OP_COMBINE, OP_FINAL});
@@ -173,7 +177,7 @@ module hdo_comb_ingest
   // Entry decision
   // ---------------------------------------------------------------------------
   always_comb begin
-    for (int proc = 0; proc < COMB_PROCS; proc++) begin
+    for (int proc = 0; proc < PROCS; proc++) begin
       entry_valid[proc] = ctrl_ingest_entry[proc].valid;
       entry_match[proc] = ctrl_ingest_entry[proc].valid &&
           (ctrl_ingest_entry[proc].nb_m1 == hold_job.nb_m1);
@@ -233,7 +237,7 @@ module hdo_comb_ingest
     token.last  = hold_last;
     token.down  = hold_down;
     token.job   = packet_job;
-    token.index = packet_index;
+    token.index = NB_W'(packet_index);
     token.copy  = packet_copy;
     token.pass  = 1'b1;
 
@@ -272,7 +276,7 @@ module hdo_comb_ingest
   // ---------------------------------------------------------------------------
   assign packet_start              = beat_go && hold_start;
   assign packet_advance            = beat_go && hold_packet && !packet_end;
-  assign packet_penultimate        = (packet_index + NB_W'(1) == packet_job.nb_m1);
+  assign packet_penultimate        = (NB_W'(packet_index) + NB_W'(1) == packet_job.nb_m1);
 
   always_comb begin
     packet_open_next   = packet_open;
@@ -283,11 +287,11 @@ module hdo_comb_ingest
     end
     if (packet_start) begin
       packet_open_next   = !start_end;
-      packet_index_next  = NB_W'(1);
+      packet_index_next  = INDEX_W'(1);
       packet_access_next = start_access;
     end
     if (packet_advance) begin
-      packet_index_next = packet_index + NB_W'(1);
+      packet_index_next = packet_index + INDEX_W'(1);
     end
   end
 

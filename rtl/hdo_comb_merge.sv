@@ -5,7 +5,11 @@
 module hdo_comb_merge
   import hdo_pkg::*;
   import hdo_comb_pkg::*;
-(
+#(
+    parameter  int PROCS     = COMB_PROCS,
+    parameter  int BEATS_MAX = COMB_BEATS_MAX,
+    localparam int ADDRESS_W = comb_word_addr_w(PROCS, BEATS_MAX)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -21,10 +25,10 @@ module hdo_comb_merge
     input logic [ HALVES-1:0] store_merge_parity_ok_s2,
 
     // Write requests
-    output logic                   merge_store_write_s3,
-    output logic                   merge_store_bank_s3,
-    output logic [WORD_ADDR_W-1:0] merge_store_addr_s3,
-    output logic [    CODES_W-1:0] merge_store_codes_s3,
+    output logic                 merge_store_write_s3,
+    output logic                 merge_store_bank_s3,
+    output logic [ADDRESS_W-1:0] merge_store_addr_s3,
+    output logic [  CODES_W-1:0] merge_store_codes_s3,
 
     // Output beats
     output logic           merge_egress_push_s3,
@@ -38,6 +42,8 @@ module hdo_comb_merge
     output comb_commit_t              merge_ctrl_commit_s4
 );
 
+  localparam int PROCESS_W = comb_process_w(PROCS);
+  localparam int INDEX_W = comb_index_w(BEATS_MAX);
   localparam int TOTAL_W = SUM_W + 1;
   localparam int ROUND_W = SUM_W;
   localparam int Y_MAG_W = SOFT_W - 1;
@@ -210,7 +216,7 @@ module hdo_comb_merge
   // ---------------------------------------------------------------------------
   assign merge_store_write_s3 = valid_s3 && token_s3.write;
   assign merge_store_bank_s3 = token_s3.index[0];
-  assign merge_store_addr_s3 = {token_s3.job.proc, token_s3.index[NB_W-1:1]};
+  assign merge_store_addr_s3 = {token_s3.job.proc[PROCESS_W-1:0], token_s3.index[INDEX_W-1:1]};
 
   assign merge_egress_push_s3 = valid_s3 && token_s3.beat;
   assign merge_egress_beat_s3.data = token_s3.pass ? token_s3.data : scaled_data_s3;

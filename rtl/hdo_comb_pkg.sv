@@ -24,17 +24,45 @@ package hdo_comb_pkg;
   localparam int COMB_D = 3;
 
   // ---------------------------------------------------------------------------
+  // Sizes that follow the process count and the largest packet
+  // ---------------------------------------------------------------------------
+  // The units take the process count and the largest beat count as
+  // parameters, so a proof can build the block small, and work out their
+  // widths with these functions. Both counts must be powers of two, and the
+  // beat count at least 4.
+  function automatic int comb_process_w(input int procs);
+    return (procs > 1) ? $clog2(procs) : 1;
+  endfunction
+
+  function automatic int comb_index_w(input int beats_max);
+    return $clog2(beats_max);
+  endfunction
+
+  function automatic int comb_bank_words(input int procs, input int beats_max);
+    return procs * beats_max / COMB_BANKS;
+  endfunction
+
+  function automatic int comb_word_addr_w(input int procs, input int beats_max);
+    return $clog2(comb_bank_words(procs, beats_max));
+  endfunction
+
+  function automatic int comb_entries_w(input int procs);
+    return $clog2(procs + 1);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Field widths
   // ---------------------------------------------------------------------------
-  localparam int PROC_W = 4;
+  // The stream and register fields keep these widths at every size
+  localparam int PROC_W = comb_process_w(COMB_PROCS);
   localparam int OP_W = 2;
   localparam int SHIFT_W = 2;
-  localparam int NB_W = 5;
+  localparam int NB_W = comb_index_w(COMB_BEATS_MAX);
   localparam int COPIES_W = 4;
   localparam int COMB_TUSER_W = 35;
   localparam int DOWN_W = TUSER_W;
   localparam int INFLIGHT_W = 4;
-  localparam int ENTRIES_W = 5;
+  localparam int ENTRIES_W = comb_entries_w(COMB_PROCS);
 
   // Soft values inside the block
   localparam int SUM_W = 8;
@@ -56,8 +84,8 @@ package hdo_comb_pkg;
   localparam int HALF_LANES = SYMS_PER_BEAT / HALVES;
   localparam int CODES_W = SYMS_PER_BEAT * CODE_W;
   localparam int WORD_W = CODES_W + HALVES;
-  localparam int BANK_WORDS = COMB_PROCS * COMB_BEATS_MAX / COMB_BANKS;
-  localparam int WORD_ADDR_W = $clog2(BANK_WORDS);
+  localparam int BANK_WORDS = comb_bank_words(COMB_PROCS, COMB_BEATS_MAX);
+  localparam int WORD_ADDR_W = comb_word_addr_w(COMB_PROCS, COMB_BEATS_MAX);
 
   // ---------------------------------------------------------------------------
   // Operations and entry decisions

@@ -4,7 +4,11 @@
 
 module hdo_comb_store
   import hdo_comb_pkg::*;
-(
+#(
+    parameter  int PROCS     = COMB_PROCS,
+    parameter  int BEATS_MAX = COMB_BEATS_MAX,
+    localparam int ADDRESS_W = comb_word_addr_w(PROCS, BEATS_MAX)
+) (
     input logic clk,
     input logic rst_n,
     input logic rst_n_ram,
@@ -20,23 +24,27 @@ module hdo_comb_store
     output logic [ HALVES-1:0] store_merge_parity_ok_s2,
 
     // Write requests
-    input logic                   merge_store_write_s3,
-    input logic                   merge_store_bank_s3,
-    input logic [WORD_ADDR_W-1:0] merge_store_addr_s3,
-    input logic [    CODES_W-1:0] merge_store_codes_s3
+    input logic                 merge_store_write_s3,
+    input logic                 merge_store_bank_s3,
+    input logic [ADDRESS_W-1:0] merge_store_addr_s3,
+    input logic [  CODES_W-1:0] merge_store_codes_s3
 );
 
   localparam int HALF_W = HALF_LANES * CODE_W;
+  localparam int PROCESS_W = comb_process_w(PROCS);
+  localparam int INDEX_W = comb_index_w(BEATS_MAX);
 
   // ---------------------------------------------------------------------------
   // Requests
   // ---------------------------------------------------------------------------
-  logic [ COMB_BANKS-1:0] read_issue_s0;
-  logic [ COMB_BANKS-1:0] write_issue_s3;
-  logic [WORD_ADDR_W-1:0] read_addr_s0;
-  logic [     WORD_W-1:0] write_word_s3;
+  logic [COMB_BANKS-1:0] read_issue_s0;
+  logic [COMB_BANKS-1:0] write_issue_s3;
+  logic [ ADDRESS_W-1:0] read_addr_s0;
+  logic [    WORD_W-1:0] write_word_s3;
 
-  assign read_addr_s0 = {ingest_all_token_s0.job.proc, ingest_all_token_s0.index[NB_W-1:1]};
+  assign read_addr_s0 = {
+    ingest_all_token_s0.job.proc[PROCESS_W-1:0], ingest_all_token_s0.index[INDEX_W-1:1]
+  };
 
   always_comb begin
     for (int bank = 0; bank < COMB_BANKS; bank++) begin
@@ -62,11 +70,11 @@ module hdo_comb_store
   // writes of a bank fall in opposite phases, so the address is an AND-OR of
   // the two requests. A collision is left visible on the pins for the checker
   // instead of being resolved by priority.
-  logic [COMB_BANKS-1:0]                  bank_ce;
-  logic [COMB_BANKS-1:0]                  bank_we;
-  logic [COMB_BANKS-1:0][WORD_ADDR_W-1:0] bank_addr;
-  logic [COMB_BANKS-1:0][     WORD_W-1:0] bank_wdata;
-  logic [COMB_BANKS-1:0][     WORD_W-1:0] bank_rdata;
+  logic [COMB_BANKS-1:0]                bank_ce;
+  logic [COMB_BANKS-1:0]                bank_we;
+  logic [COMB_BANKS-1:0][ADDRESS_W-1:0] bank_addr;
+  logic [COMB_BANKS-1:0][   WORD_W-1:0] bank_wdata;
+  logic [COMB_BANKS-1:0][   WORD_W-1:0] bank_rdata;
 
   always_ff @(posedge clk) begin
     if (!rst_n_ram) begin
@@ -78,8 +86,8 @@ module hdo_comb_store
         bank_ce[bank] <= read_issue_s0[bank] || write_issue_s3[bank];
         bank_we[bank] <= write_issue_s3[bank];
         if (read_issue_s0[bank] || write_issue_s3[bank]) begin
-          bank_addr[bank] <= ({WORD_ADDR_W{read_issue_s0[bank]}} & read_addr_s0) |
-              ({WORD_ADDR_W{write_issue_s3[bank]}} & merge_store_addr_s3);
+          bank_addr[bank] <= ({ADDRESS_W{read_issue_s0[bank]}} & read_addr_s0) |
+              ({ADDRESS_W{write_issue_s3[bank]}} & merge_store_addr_s3);
         end
       end
     end
@@ -100,7 +108,7 @@ module hdo_comb_store
   // Testbenches flip bits inside these models, so the names are fixed
   for (genvar bank = 0; bank < COMB_BANKS; bank++) begin : g_bank
     hdo_ram_sp #(
-        .WORDS(BANK_WORDS),
+        .WORDS(comb_bank_words(PROCS, BEATS_MAX)),
         .BITS (WORD_W)
     ) u_ram (
         .clk  (clk),

@@ -5,3 +5,4 @@ rtl/sva/hdo_comb_merge_chk.sv
 rtl/sva/hdo_comb_ctrl_chk.sv
 rtl/sva/hdo_comb_egress_chk.sv
 rtl/sva/hdo_comb_flow_chk.sv
+rtl/sva/hdo_comb_rules_chk.sv

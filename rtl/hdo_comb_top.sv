@@ -5,7 +5,11 @@
 module hdo_comb_top
   import hdo_pkg::*;
   import hdo_comb_pkg::*;
-(
+#(
+    parameter  int PROCS     = COMB_PROCS,
+    parameter  int BEATS_MAX = COMB_BEATS_MAX,
+    localparam int ADDRESS_W = comb_word_addr_w(PROCS, BEATS_MAX)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -55,42 +59,45 @@ module hdo_comb_top
   // Inter-unit nets
   // ---------------------------------------------------------------------------
   // admission, the acceptance of a token into the pipeline
-  logic                             ingest_all_token_valid_s0;
-  comb_token_t                      ingest_all_token_s0;
+  logic                           ingest_all_token_valid_s0;
+  comb_token_t                    ingest_all_token_s0;
 
   // entry file and interlock
-  comb_entry_t    [ COMB_PROCS-1:0] ctrl_ingest_entry;
-  logic           [ COMB_PROCS-1:0] ctrl_ingest_busy;
+  comb_entry_t    [    PROCS-1:0] ctrl_ingest_entry;
+  logic           [    PROCS-1:0] ctrl_ingest_busy;
 
   // output credits
-  logic                             egress_ingest_pop;
+  logic                           egress_ingest_pop;
 
   // banks
-  logic           [    CODES_W-1:0] store_merge_codes_s2;
-  logic           [     HALVES-1:0] store_merge_parity_ok_s2;
-  logic                             merge_store_write_s3;
-  logic                             merge_store_bank_s3;
-  logic           [WORD_ADDR_W-1:0] merge_store_addr_s3;
-  logic           [    CODES_W-1:0] merge_store_codes_s3;
+  logic           [  CODES_W-1:0] store_merge_codes_s2;
+  logic           [   HALVES-1:0] store_merge_parity_ok_s2;
+  logic                           merge_store_write_s3;
+  logic                           merge_store_bank_s3;
+  logic           [ADDRESS_W-1:0] merge_store_addr_s3;
+  logic           [  CODES_W-1:0] merge_store_codes_s3;
 
   // quantizer table
-  comb_table_t                      ctrl_merge_table;
+  comb_table_t                    ctrl_merge_table;
 
   // events and commits
-  logic           [     HALVES-1:0] merge_ctrl_parity_fail_s2;
-  comb_parity_t                     merge_ctrl_parity_s2;
-  logic                             merge_ctrl_passed_s3;
-  logic                             merge_ctrl_commit_valid_s4;
-  comb_commit_t                     merge_ctrl_commit_s4;
+  logic           [   HALVES-1:0] merge_ctrl_parity_fail_s2;
+  comb_parity_t                   merge_ctrl_parity_s2;
+  logic                           merge_ctrl_passed_s3;
+  logic                           merge_ctrl_commit_valid_s4;
+  comb_commit_t                   merge_ctrl_commit_s4;
 
   // output FIFO
-  logic                             merge_egress_push_s3;
-  comb_out_beat_t                   merge_egress_beat_s3;
+  logic                           merge_egress_push_s3;
+  comb_out_beat_t                 merge_egress_beat_s3;
 
   // ---------------------------------------------------------------------------
   // Input and admission
   // ---------------------------------------------------------------------------
-  hdo_comb_ingest u_ingest (
+  hdo_comb_ingest #(
+      .PROCS    (PROCS),
+      .BEATS_MAX(BEATS_MAX)
+  ) u_ingest (
       .clk                      (clk),
       .rst_n                    (rst_n_sync),
       .s_axis_tvalid            (s_axis_tvalid),
@@ -108,7 +115,10 @@ module hdo_comb_top
   // ---------------------------------------------------------------------------
   // Banks
   // ---------------------------------------------------------------------------
-  hdo_comb_store u_store (
+  hdo_comb_store #(
+      .PROCS    (PROCS),
+      .BEATS_MAX(BEATS_MAX)
+  ) u_store (
       .clk                      (clk),
       .rst_n                    (rst_n_sync),
       .rst_n_ram                (rst_n_ram),
@@ -125,7 +135,10 @@ module hdo_comb_top
   // ---------------------------------------------------------------------------
   // Lanes
   // ---------------------------------------------------------------------------
-  hdo_comb_merge u_merge (
+  hdo_comb_merge #(
+      .PROCS    (PROCS),
+      .BEATS_MAX(BEATS_MAX)
+  ) u_merge (
       .clk                       (clk),
       .rst_n                     (rst_n_sync),
       .ingest_all_token_valid_s0 (ingest_all_token_valid_s0),
@@ -149,7 +162,9 @@ module hdo_comb_top
   // ---------------------------------------------------------------------------
   // Registers, entries and commits
   // ---------------------------------------------------------------------------
-  hdo_comb_ctrl u_ctrl (
+  hdo_comb_ctrl #(
+      .PROCS(PROCS)
+  ) u_ctrl (
       .clk                       (clk),
       .rst_n                     (rst_n_sync),
       .psel                      (psel),

@@ -6,7 +6,9 @@ module hdo_comb_ctrl_chk
   import hdo_pkg::*;
   import hdo_comb_pkg::*;
 #(
-    parameter int SLOT_W = $bits(comb_packet_t) + 3
+    parameter  int PROCS   = COMB_PROCS,
+    parameter  int SLOT_W  = $bits(comb_packet_t) + 3,
+    localparam int VALID_W = comb_entries_w(PROCS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,12 +34,12 @@ module hdo_comb_ctrl_chk
     input comb_copy_e                    commit_copy,
     input logic         [    HALVES-1:0] parity_fail,
     input comb_parity_t                  parity,
-    input comb_entry_t  [COMB_PROCS-1:0] entries,
-    input logic         [COMB_PROCS-1:0] busy,
+    input comb_entry_t  [     PROCS-1:0] entries,
+    input logic         [     PROCS-1:0] busy,
     input comb_table_t                   table_now,
-    input logic         [COMB_PROCS-1:0] release_now,
+    input logic         [     PROCS-1:0] release_now,
     input logic         [INFLIGHT_W-1:0] in_flight,
-    input logic         [ ENTRIES_W-1:0] valid_count,
+    input logic         [   VALID_W-1:0] valid_count,
 
     // Internal state
     input logic [        COMB_QUEUE_DEPTH-1:0][SLOT_W-1:0] slot_bits,
@@ -100,11 +102,11 @@ module hdo_comb_ctrl_chk
   logic                                head_valid;
   comb_packet_t                        head_packet;
   logic                                push;
-  logic         [      COMB_PROCS-1:0] push_hit;
-  logic         [      COMB_PROCS-1:0] commit_hit;
+  logic         [           PROCS-1:0] push_hit;
+  logic         [           PROCS-1:0] commit_hit;
   int                                  queued_total;
-  int                                  queued        [COMB_PROCS];
-  int                                  youngest_count[COMB_PROCS];
+  int                                  queued        [PROCS];
+  int                                  youngest_count[PROCS];
   int                                  valid_total;
   logic                                idle;
 
@@ -115,7 +117,7 @@ module hdo_comb_ctrl_chk
 
   always_comb begin
     queued_total = 0;
-    for (int proc = 0; proc < COMB_PROCS; proc++) begin
+    for (int proc = 0; proc < PROCS; proc++) begin
       queued[proc]         = 0;
       youngest_count[proc] = 0;
       push_hit[proc]       = push && token_proc == PROC_W'(proc);
@@ -132,7 +134,7 @@ module hdo_comb_ctrl_chk
 
   always_comb begin
     valid_total = 0;
-    for (int proc = 0; proc < COMB_PROCS; proc++) valid_total += int'(entries[proc].valid);
+    for (int proc = 0; proc < PROCS; proc++) valid_total += int'(entries[proc].valid);
   end
 
   assign idle = queued_total == 0 && valid_total == 0;
@@ -217,7 +219,7 @@ module hdo_comb_ctrl_chk
       commit_valid |-> (commit_copy == COPY_NONE) ==
       (commit_job.op == OP_PASS || commit_job.op == OP_STORE));
 
-  for (genvar proc = 0; proc < COMB_PROCS; proc++) begin : g_proc
+  for (genvar proc = 0; proc < PROCS; proc++) begin : g_proc
     a_busy_queued :
     assert property (@(posedge clk) disable iff (!rst_n) busy[proc] == (queued[proc] != 0));
 
@@ -244,18 +246,18 @@ module hdo_comb_ctrl_chk
   // ---------------------------------------------------------------------------
   // Previous values are kept in flops because $past inside a generate loop
   // gave wrong values in Verilator 5.052
-  comb_entry_t [COMB_PROCS-1:0]       entries_previous;
-  logic        [COMB_PROCS-1:0]       changed_allowed;
-  comb_table_t                        table_previous;
-  logic                               table_write_previous;
-  logic        [  COUNTERS-1:0][31:0] count_previous;
-  logic        [  COUNTERS-1:0]       clear_previous;
-  logic                               log_valid_previous;
-  logic        [ PROC_W+NB_W:0]       log_entry_previous;
-  logic                               log_clear_previous;
-  logic                               parity_previous;
-  logic        [ PROC_W+NB_W:0]       parity_entry_previous;
-  logic        [ PROC_W+NB_W:0]       log_entry;
+  comb_entry_t [    PROCS-1:0]       entries_previous;
+  logic        [    PROCS-1:0]       changed_allowed;
+  comb_table_t                       table_previous;
+  logic                              table_write_previous;
+  logic        [ COUNTERS-1:0][31:0] count_previous;
+  logic        [ COUNTERS-1:0]       clear_previous;
+  logic                              log_valid_previous;
+  logic        [PROC_W+NB_W:0]       log_entry_previous;
+  logic                              log_clear_previous;
+  logic                              parity_previous;
+  logic        [PROC_W+NB_W:0]       parity_entry_previous;
+  logic        [PROC_W+NB_W:0]       log_entry;
 
   assign log_entry = {log_half, log_index, log_proc};
 
@@ -290,7 +292,7 @@ module hdo_comb_ctrl_chk
     end
   end
 
-  for (genvar proc = 0; proc < COMB_PROCS; proc++) begin : g_entry
+  for (genvar proc = 0; proc < PROCS; proc++) begin : g_entry
     a_entry_changes_at_commit_or_release :
     assert property (@(posedge clk) disable iff (!rst_n)
         entries[proc] != entries_previous[proc] |-> changed_allowed[proc]);
@@ -338,11 +340,11 @@ module hdo_comb_ctrl_chk
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
-  logic [COMB_PROCS-1:0] release_idle;
-  logic [COMB_PROCS-1:0] release_two_queued;
+  logic [PROCS-1:0] release_idle;
+  logic [PROCS-1:0] release_two_queued;
 
   always_comb begin
-    for (int proc = 0; proc < COMB_PROCS; proc++) begin
+    for (int proc = 0; proc < PROCS; proc++) begin
       release_idle[proc]       = release_now[proc] && queued[proc] == 0 && !push_hit[proc];
       release_two_queued[proc] = release_now[proc] && queued[proc] >= 2;
     end
@@ -375,7 +377,9 @@ module hdo_comb_ctrl_chk
 
 endmodule
 
-bind hdo_comb_ctrl hdo_comb_ctrl_chk u_ctrl_chk (
+bind hdo_comb_ctrl hdo_comb_ctrl_chk #(
+    .PROCS(PROCS)
+) u_ctrl_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .psel        (psel),

@@ -5,7 +5,9 @@
 module hdo_comb_flow_chk
   import hdo_pkg::*;
   import hdo_comb_pkg::*;
-(
+#(
+    parameter int ADDRESS_W = WORD_ADDR_W
+) (
     input logic clk,
     input logic rst_n,
 
@@ -27,21 +29,23 @@ module hdo_comb_flow_chk
     input comb_token_t ingest_all_token_s0,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input logic                   merge_store_write_s3,
-    input logic                   merge_store_bank_s3,
-    input logic [WORD_ADDR_W-1:0] merge_store_addr_s3,
-    input logic [    CODES_W-1:0] merge_store_codes_s3,
+    input logic                 merge_store_write_s3,
+    input logic                 merge_store_bank_s3,
+    input logic [ADDRESS_W-1:0] merge_store_addr_s3,
+    input logic [  CODES_W-1:0] merge_store_codes_s3,
 
-    input logic [COMB_BANKS-1:0]                  bank_ce,
-    input logic [COMB_BANKS-1:0]                  bank_we,
-    input logic [COMB_BANKS-1:0][WORD_ADDR_W-1:0] bank_addr,
-    input logic [COMB_BANKS-1:0][     WORD_W-1:0] bank_wdata
+    input logic [COMB_BANKS-1:0]                bank_ce,
+    input logic [COMB_BANKS-1:0]                bank_we,
+    input logic [COMB_BANKS-1:0][ADDRESS_W-1:0] bank_addr,
+    input logic [COMB_BANKS-1:0][   WORD_W-1:0] bank_wdata
 );
 
   // A beat accepted in cycle t is pushed at the end of t + 3 and presented
   // in t + 4. Between s_axis and m_axis a beat waits in the input register
-  // or holds one of the output credits.
+  // or holds one of the output credits. A beat taken on s_axis in cycle T
+  // leaves by T + 11 while m_axis_tready is high from T on.
   localparam int LATENCY_BOUND = 4;
+  localparam int LEAVE_BOUND = 11;
   localparam int INPUT_BEATS = 1;
   localparam int QUEUE_DEPTH = 16;
   localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
@@ -93,6 +97,8 @@ module hdo_comb_flow_chk
   logic [QUEUE_DEPTH-1:0][ BEAT_W-1:0] queue_data;
   logic [QUEUE_DEPTH-1:0]              queue_pass;
   logic [QUEUE_DEPTH-1:0][CYCLE_W-1:0] queue_cycle;
+  logic [QUEUE_DEPTH-1:0][CYCLE_W-1:0] queue_taken;
+  logic [QUEUE_DEPTH-1:0]              queue_ready_held;
   logic [    QUEUE_W-1:0]              head;
   logic [    QUEUE_W-1:0]              next_accept;
   logic [    CYCLE_W-1:0]              head_age;
@@ -101,11 +107,17 @@ module hdo_comb_flow_chk
   assign next_accept = accepted_count[QUEUE_W-1:0];
   assign head_age    = cycle - queue_cycle[head];
 
+  // Ready held: m_axis_tready has been high in every cycle since the take
   always_ff @(posedge clk) begin
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      queue_ready_held[entry] <= queue_ready_held[entry] && m_axis_tready;
+    end
     if (beat_taken) begin
-      queue_last[taken_count[QUEUE_W-1:0]] <= s_axis_tlast;
-      queue_down[taken_count[QUEUE_W-1:0]] <= s_axis_tuser[DOWN_W-1:0];
-      queue_data[taken_count[QUEUE_W-1:0]] <= s_axis_tdata;
+      queue_taken[taken_count[QUEUE_W-1:0]]      <= cycle;
+      queue_ready_held[taken_count[QUEUE_W-1:0]] <= m_axis_tready;
+      queue_last[taken_count[QUEUE_W-1:0]]       <= s_axis_tlast;
+      queue_down[taken_count[QUEUE_W-1:0]]       <= s_axis_tuser[DOWN_W-1:0];
+      queue_data[taken_count[QUEUE_W-1:0]]       <= s_axis_tdata;
     end
     if (beat_accepted) begin
       queue_pass[next_accept]  <= ingest_all_token_s0.pass;
@@ -148,8 +160,16 @@ module hdo_comb_flow_chk
   // ---------------------------------------------------------------------------
   // Stream rules
   // ---------------------------------------------------------------------------
+  // A simulation that starts in reset sees no falling edge of it, so the
+  // flops leave their start values only at the first rising edge
+  bit past_first_edge;
+
+  initial past_first_edge = 1'b0;
+
+  always @(posedge clk) past_first_edge <= 1'b1;
+
   a_s_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
+  assert property (@(posedge clk) past_first_edge && !rst_n |-> !s_axis_tready);
 
   a_s_ready_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(s_axis_tready));
@@ -164,7 +184,7 @@ module hdo_comb_flow_chk
   ));
 
   a_m_valid_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid);
+  assert property (@(posedge clk) past_first_edge && !rst_n |-> !m_axis_tvalid);
 
   a_m_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_axis_tvalid));
@@ -266,6 +286,16 @@ module hdo_comb_flow_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       sent_count != accepted_count && head_age >= CYCLE_W'(LATENCY_BOUND) |-> m_axis_tvalid);
 
+  for (genvar entry = 0; entry < QUEUE_DEPTH; entry++) begin : g_leave
+    logic waiting;
+
+    assign waiting = COUNT_W'(QUEUE_W'(entry) - head) < taken_count - sent_count;
+
+    a_leave_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) waiting && queue_ready_held[entry] |->
+        cycle - queue_taken[entry] <= CYCLE_W'(LEAVE_BOUND));
+  end
+
   c_fifo_full :
   cover property (@(posedge clk) disable iff (!rst_n)
       accepted_count - sent_count == COUNT_W'(COMB_FIFO_DEPTH));
@@ -276,7 +306,9 @@ module hdo_comb_flow_chk
 
 endmodule
 
-bind hdo_comb_top hdo_comb_flow_chk u_flow_chk (
+bind hdo_comb_top hdo_comb_flow_chk #(
+    .ADDRESS_W(ADDRESS_W)
+) u_flow_chk (
     .clk                      (clk),
     .rst_n                    (rst_n_sync),
     .s_axis_tvalid            (s_axis_tvalid),

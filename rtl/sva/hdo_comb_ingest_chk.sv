@@ -5,7 +5,11 @@
 module hdo_comb_ingest_chk
   import hdo_pkg::*;
   import hdo_comb_pkg::*;
-(
+#(
+    parameter  int PROCS     = COMB_PROCS,
+    parameter  int BEATS_MAX = COMB_BEATS_MAX,
+    localparam int INDEX_W   = comb_index_w(BEATS_MAX)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -13,9 +17,9 @@ module hdo_comb_ingest_chk
     input logic                    s_axis_tready,
     input logic [COMB_TUSER_W-1:0] s_axis_tuser,
 
-    input comb_entry_t [COMB_PROCS-1:0] ctrl_ingest_entry,
-    input logic        [COMB_PROCS-1:0] ctrl_ingest_busy,
-    input logic                         egress_ingest_pop,
+    input comb_entry_t [PROCS-1:0] ctrl_ingest_entry,
+    input logic        [PROCS-1:0] ctrl_ingest_busy,
+    input logic                    egress_ingest_pop,
 
     input logic        ingest_all_token_valid_s0,
     input comb_token_t ingest_all_token_s0,
@@ -26,7 +30,7 @@ module hdo_comb_ingest_chk
     input logic      [                   DOWN_W-1:0] hold_down,
     input logic                                      hold_last,
     input comb_job_t                                 hold_job,
-    input logic      [               COMB_PROCS-1:0] hold_proc_onehot,
+    input logic      [                    PROCS-1:0] hold_proc_onehot,
     input logic                                      hold_cut,
     input logic                                      hold_start,
     input logic                                      hold_packet,
@@ -34,7 +38,7 @@ module hdo_comb_ingest_chk
     input logic                                      hold_bank,
     input logic                                      hold_packet_access,
     input logic                                      packet_open,
-    input logic      [                     NB_W-1:0] packet_index,
+    input logic      [                  INDEX_W-1:0] packet_index,
     input logic      [                     NB_W-1:0] packet_nb_m1,
     input logic                                      packet_read,
     input logic                                      packet_write,
@@ -258,7 +262,7 @@ module hdo_comb_ingest_chk
       hold_packet == (!held_sof && packet_open) && hold_outside == (!held_sof && !packet_open));
 
   a_hold_decode :
-  assert property (hold_valid |-> hold_proc_onehot == (COMB_PROCS'(1) << hold_job.proc));
+  assert property (hold_valid |-> hold_proc_onehot == (PROCS'(1) << hold_job.proc));
 
   a_hold_bank :
   assert property (hold_valid && hold_packet |->
@@ -268,7 +272,7 @@ module hdo_comb_ingest_chk
   assert property (hold_valid && hold_start |-> !hold_bank);
 
   a_packet_final :
-  assert property (packet_open |-> packet_final == (packet_index == packet_nb_m1));
+  assert property (packet_open |-> packet_final == (NB_W'(packet_index) == packet_nb_m1));
 
   a_packet_open :
   assert property (packet_open == open);
@@ -315,7 +319,10 @@ module hdo_comb_ingest_chk
 
 endmodule
 
-bind hdo_comb_ingest hdo_comb_ingest_chk u_comb_ingest_chk (
+bind hdo_comb_ingest hdo_comb_ingest_chk #(
+    .PROCS    (PROCS),
+    .BEATS_MAX(BEATS_MAX)
+) u_comb_ingest_chk (
     .clk                      (clk),
     .rst_n                    (rst_n),
     .s_axis_tvalid            (s_axis_tvalid),

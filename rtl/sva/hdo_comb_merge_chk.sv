@@ -5,7 +5,13 @@
 module hdo_comb_merge_chk
   import hdo_pkg::*;
   import hdo_comb_pkg::*;
-(
+#(
+    parameter  int PROCS     = COMB_PROCS,
+    parameter  int BEATS_MAX = COMB_BEATS_MAX,
+    localparam int ADDRESS_W = comb_word_addr_w(PROCS, BEATS_MAX),
+    localparam int PROCESS_W = comb_process_w(PROCS),
+    localparam int INDEX_W   = comb_index_w(BEATS_MAX)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -15,10 +21,10 @@ module hdo_comb_merge_chk
 
     input logic [HALVES-1:0] store_merge_parity_ok_s2,
 
-    input logic                   merge_store_write_s3,
-    input logic                   merge_store_bank_s3,
-    input logic [WORD_ADDR_W-1:0] merge_store_addr_s3,
-    input logic [    CODES_W-1:0] merge_store_codes_s3,
+    input logic                 merge_store_write_s3,
+    input logic                 merge_store_bank_s3,
+    input logic [ADDRESS_W-1:0] merge_store_addr_s3,
+    input logic [  CODES_W-1:0] merge_store_codes_s3,
 
     input logic           merge_egress_push_s3,
     input comb_out_beat_t merge_egress_beat_s3,
@@ -137,7 +143,7 @@ module hdo_comb_merge_chk
   a_write_address :
   assert property (@(posedge clk) disable iff (!rst_n) merge_store_write_s3 |->
       merge_store_bank_s3 == token_s3.index[0] &&
-      merge_store_addr_s3 == {token_s3.job.proc, token_s3.index[NB_W-1:1]});
+      merge_store_addr_s3 == {token_s3.job.proc[PROCESS_W-1:0], token_s3.index[INDEX_W-1:1]});
 
   a_write_known :
   assert property (@(posedge clk) disable iff (!rst_n) merge_store_write_s3 |-> !$isunknown(
@@ -216,7 +222,10 @@ module hdo_comb_merge_chk
 
 endmodule
 
-bind hdo_comb_merge hdo_comb_merge_chk u_merge_chk (
+bind hdo_comb_merge hdo_comb_merge_chk #(
+    .PROCS    (PROCS),
+    .BEATS_MAX(BEATS_MAX)
+) u_merge_chk (
     .clk                       (clk),
     .rst_n                     (rst_n),
     .ingest_all_token_valid_s0 (ingest_all_token_valid_s0),

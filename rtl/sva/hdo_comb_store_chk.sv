@@ -4,19 +4,21 @@
 
 module hdo_comb_store_chk
   import hdo_comb_pkg::*;
-(
+#(
+    parameter int ADDRESS_W = WORD_ADDR_W
+) (
     input logic clk,
     input logic rst_n,
     input logic rst_n_ram,
 
-    input logic [ COMB_BANKS-1:0]                  read_issue_s0,
-    input logic [ COMB_BANKS-1:0]                  write_issue_s3,
-    input logic [WORD_ADDR_W-1:0]                  read_addr_s0,
-    input logic [ COMB_BANKS-1:0]                  bank_ce,
-    input logic [ COMB_BANKS-1:0]                  bank_we,
-    input logic [ COMB_BANKS-1:0][WORD_ADDR_W-1:0] bank_addr,
-    input logic [ COMB_BANKS-1:0][     WORD_W-1:0] bank_wdata,
-    input logic [ COMB_BANKS-1:0][     WORD_W-1:0] bank_rdata,
+    input logic [COMB_BANKS-1:0]                read_issue_s0,
+    input logic [COMB_BANKS-1:0]                write_issue_s3,
+    input logic [ ADDRESS_W-1:0]                read_addr_s0,
+    input logic [COMB_BANKS-1:0]                bank_ce,
+    input logic [COMB_BANKS-1:0]                bank_we,
+    input logic [COMB_BANKS-1:0][ADDRESS_W-1:0] bank_addr,
+    input logic [COMB_BANKS-1:0][   WORD_W-1:0] bank_wdata,
+    input logic [COMB_BANKS-1:0][   WORD_W-1:0] bank_rdata,
 
     input logic [CODES_W-1:0] store_merge_codes_s2,
     input logic [ HALVES-1:0] store_merge_parity_ok_s2
@@ -84,7 +86,9 @@ module hdo_comb_store_chk
 
 endmodule
 
-bind hdo_comb_store hdo_comb_store_chk u_store_chk (
+bind hdo_comb_store hdo_comb_store_chk #(
+    .ADDRESS_W(ADDRESS_W)
+) u_store_chk (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .rst_n_ram               (rst_n_ram),
