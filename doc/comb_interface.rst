@@ -277,8 +277,8 @@ the second cycle after the reset ends, with one wait state.
 =======  ==================  ======  ==========  =================================
 Offset   Name                Access  Reset       Content
 =======  ==================  ======  ==========  =================================
-0x000    ID                  RO      0x48444301  [31:8] "HDC" in ASCII, [7:4] major
-                                                 and [3:0] minor release (0.1)
+0x000    ID                  RO      0x48444310  [31:8] "HDC" in ASCII, [7:4] major
+                                                 and [3:0] minor release (1.0)
 0x004    STATUS              RO      0           [3:0] IN_FLIGHT, [12:8] VALID
 0x008    RELEASE             WO      0           [3:0] PROCESS, [8] ALL
 0x010    QTHRESH0            RW      table       T1 to T4 in [6:0], [14:8],

@@ -71,7 +71,7 @@ module hdo_comb_ctrl_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_ENTRY0 = 12'h080;
 
   localparam int PROCESS_W = comb_process_w(PROCS);
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4844_4301;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4844_4310;
   localparam int REG_WORDS = 48;
   localparam int LOG_VALID_BIT = 31;
   localparam int RELEASE_ALL_BIT = 8;

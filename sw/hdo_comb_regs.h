@@ -36,7 +36,7 @@
  * Reset values
  * -----------------------------------------------------------------------------
  */
-#define HDC_ID_RESET                  0x48444301u
+#define HDC_ID_RESET                  0x48444310u
 #define HDC_QTHRESH0_RESET            0x0F0B0704u
 #define HDC_QTHRESH1_RESET            0x002B1D15u
 #define HDC_QLEVEL0_RESET             0x0C080501u

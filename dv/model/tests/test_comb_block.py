@@ -105,7 +105,7 @@ def test_reset_table_is_the_specification_table():
 
 def test_reset_values():
     model = blk.Block()
-    assert model.read(blk.ID) == (0x48444301, False)
+    assert model.read(blk.ID) == (0x48444310, False)
     for addr in (blk.STATUS, blk.RELEASE, blk.IRQ_STATUS, blk.IRQ_ENABLE, blk.PARITY_LOG, *blk.COUNTERS, *blk.ENTRY):
         assert model.read(addr) == (0, False)
     assert model.irq == 0
@@ -116,12 +116,12 @@ def test_unmapped_address(addr):
     model = blk.Block()
     assert model.read(addr) == (0, True)
     assert model.write(addr, 0xFFFFFFFF)
-    assert model.read(blk.ID) == (0x48444301, False)
+    assert model.read(blk.ID) == (0x48444310, False)
 
 
 def test_low_address_bits_ignored():
     model = blk.Block()
-    assert model.read(0x003) == (0x48444301, False)
+    assert model.read(0x003) == (0x48444310, False)
     assert not model.write(0x025, 0x5)
     assert read(model, blk.IRQ_ENABLE) == 0x5
     assert model.read(0x00F) == (0, True)
@@ -587,7 +587,7 @@ def test_reset_clears_state_and_keeps_memory():
 def test_timed_commands_need_a_sync_point():
     model = blk.Block()
     send(model, 0, blk.STORE, 0, [[1] * 8])
-    assert model.read(blk.ID) == (0x48444301, False)
+    assert model.read(blk.ID) == (0x48444310, False)
     for command in (lambda: model.read(blk.PACKETS), lambda: model.write(blk.RELEASE, 0),
                     lambda: model.flip(0, 0, 0), lambda: model.write(blk.QLEVEL0, 0)):  # fmt: skip
         with pytest.raises(blk.TimingError):

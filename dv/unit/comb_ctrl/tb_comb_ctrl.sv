@@ -30,7 +30,7 @@ module tb_comb_ctrl;
   localparam logic [APB_ADDR_W-1:0] ADDR_PARITY_LOG = 12'h030;
   localparam logic [APB_ADDR_W-1:0] ADDR_PACKETS = 12'h040;
   localparam logic [APB_ADDR_W-1:0] ADDR_ENTRY0 = 12'h080;
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4844_4301;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4844_4310;
   localparam logic [APB_DATA_W-1:0] LOG_CLEAR = 32'h8000_0000;
   localparam logic [APB_DATA_W-1:0] RELEASE_ALL = 32'h0000_0100;
 
