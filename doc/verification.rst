@@ -1378,3 +1378,7 @@ testbench is kept as released.
 The ORBGRAND block (``hdo_grand_top``) has a verification document of its own,
 hdo_grand verification, whose section 10 lists what was run on its release
 1.0 and what was not.
+
+The combining buffer (``hdo_comb_top``) likewise has a verification document
+of its own, hdo_comb verification, whose section 9 lists what was run on its
+release 1.0 and what was not.

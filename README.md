@@ -303,7 +303,7 @@ format with their job word passed through. The stored values are compressed
 to 4 bits by a quantizer table in registers, so 16 packets of up to 32 beats
 fit in two 256 x 34 RAM macros. Each beat passes a fixed five-stage pipeline,
 one beat a cycle, and the block never holds a whole packet. This is release
-0.1, which the ID register reports as 0x48444301.
+1.0, which the ID register reports as 0x48444310.
 
 The block has a top of its own, `hdo_comb_top` (file list rtl/hdo_comb.f,
 checkers rtl/hdo_comb_sva.f). Its ports, registers and packet rules are
@@ -356,17 +356,18 @@ are taken as for the decoder (section 4).
 | COMBINE behind its own process | First beat ≤ 7 cycles after the earlier packet's last beat | 6 cycles worst (``same_process``) | make test |
 | Release meetings | Outcome of the specification's rule | Every meeting hit and checked: a release at a SOF acceptance, at a commit, with two packets in flight (``release_sweep_one``, ``release_sweep_all``) | make test |
 | Compression loss, extended Golay by exhaustive ML, 20,000 frames | ≤ 0.1 dB: errors at x no more than uncompressed at x − 0.1 dB | two copies, SHIFT 1, x = 0.15 dB: 207 against 223; four copies, SHIFT 2, x = −2.80 dB: 198 against 215 | make cases (model) |
-| Worst setup slack after synthesis | ≥ 0 ps | +36.0 ps by the layout estimate, +63.6 ps with ideal clocks | make synth TOP=hdo_comb_top |
-| Cells, flops and area after synthesis | | 9,144 cells, 2,045 flops, 2,154 µm² and two fakeram7_256x34 macros | make synth TOP=hdo_comb_top |
-| Worst setup slack, routed, WC and BC | ≥ 0 ps | +300.6 ps and +808.3 ps | make pnr |
-| Worst hold slack, routed, WC and BC | ≥ 0 ps | +62.3 ps and +13.5 ps | make pnr |
-| Routing | Every net, no DRC violation | 0 of 11,314 nets unrouted, 0 router DRC violations, 10,984 cells and 2 macros, 48.6 % utilization | make pnr |
+| Worst setup slack after synthesis | ≥ 0 ps | +22.0 ps by the layout estimate, +33.4 ps with ideal clocks | make synth TOP=hdo_comb_top |
+| Cells, flops and area after synthesis | | 9,165 cells, 2,045 flops, 2,155 µm² and two fakeram7_256x34 macros | make synth TOP=hdo_comb_top |
+| Worst setup slack, routed, WC and BC | ≥ 0 ps | +243.9 ps and +790.3 ps | make pnr |
+| Worst hold slack, routed, WC and BC | ≥ 0 ps | +54.8 ps and +12.4 ps | make pnr |
+| Routing | Every net, no DRC violation | 0 of 11,250 nets unrouted, 0 router DRC violations, 10,917 cells and 2 macros, 48.3 % utilization | make pnr |
 | Routed netlist against the RTL | Proved equal | Proved equivalent one way, flat, on 214 compare points (outputs and macro pins), with no reset cycles assumed | make pnr (make equiv TOP=hdo_comb_top) |
 | Synthesized netlist, ``exact_0`` with gaps, backpressure and bit flips | Passes | 9,178 of 9,178 beats | make pnr (make gate-test TOP=hdo_comb_top) |
 | Synthesized netlist from X | Every control output known out of reset | Known from reset on | make pnr (make gate-test TOP=hdo_comb_top) |
 | Line and branch coverage | ≥ 90 % | 100.0 % of lines (447), 100.0 % of branches (185), no point excluded | make coverage |
-| Cover points of the test plan | All | 61 of 61 | make coverage |
+| Cover points of the test plan | All | 68 of 68 (the test plan's 33 and the checkers' 35) | make coverage |
 | Mutants | 30 drawn over the block's units, at most 2 waived | 29 killed, 1 waived (30 rows) | make mutants |
+| Proofs at 2 processes and 4 beats | Order, bounds, banks, pending writes, entry rules | Unbounded by k-induction (lengths 6 and 12): beats out equal beats in, in order, at most 4 cycles from acceptance and 11 from the take to the output with ``m_axis_tready`` high; a bank never read and written in one cycle, no write lost, no read of a pending write; the entry table follows the commit, release and interlock rules | make formal |
 
 ### 7.4 Known issues
 
@@ -378,3 +379,6 @@ is a data corruption or a hang.
 | Two flipped bits in one half of a stored word are not detected, and the wrong code is combined (``faults``) | Parity detects an odd number of flipped bits in a half only, as specified |
 | The compression-loss check at 20,000 frames has a margin of 16 and 17 frames, and a table that loses about 0.11 dB also passed it at the default seed | The figure is a model run on fixed noise. In the runs that chose the table, on 400,000 frames of other seeds, it lost about 0.03 dB with two copies and 0.06 dB with four |
 | No case sweeps a table write over a commit cycle, and no case alternates two processes in a COMBINE stream | The commit cycle is checked for every packet by the testbench, and the same-process bound covers the alternating stream |
+| The proofs hold at 2 processes and 4 beats only, from a reset in the first cycles, and rest on lemmas that hold in the proof only | Larger sizes and a reset in mid-traffic are checked by the simulation assertions only |
+| The routed netlist is proved equivalent one way, with no reset cycles assumed, the RAM macros compared at their pins and no check for glitches on clock and clear nets | As for the other blocks |
+| Hold slack at BC is +12.4 ps, with the RAM macros timed from their one Liberty corner, and DRC is the router's count only | As for the other blocks |
