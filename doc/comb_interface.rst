@@ -188,7 +188,9 @@ R0 to R7    1, 5, 8, 12, 17, 25, 33, 50
 ----------------
 
 y(c) = sign(c) · min(31, (|c| + h) >> s), with h = 2^(s−1) for s ≥ 1 and
-h = 0 for s = 0. y is 6-bit two's complement, between −31 and 31.
+h = 0 for s = 0. y is 6-bit two's complement, between −31 and 31. Because
+|c| ≤ 127, the output saturates at 31 for s = 0 to 2 only, and the largest
+magnitude for s = 3 is 16.
 
 5.5 Memory and parity
 ---------------------

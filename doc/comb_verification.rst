@@ -538,3 +538,5 @@ Release meetings                All four hit                All four
   from the model alone.
 * c_credits_exhausted was hit once and c_release_at_other_commit twice.
 * Two flips in one half of a stored word pass unseen, as parity allows.
+* SHIFT 3 never saturates, because its largest output magnitude is 16, so the
+  test plan's saturation point for SHIFT 3 counts a lane at 16 instead.

@@ -335,7 +335,7 @@ The features are listed in the following table.
 | Processes | 16 entries, each a packet of 1 to 32 beats (up to 256 soft values) |
 | Operations | PASS, STORE, COMBINE, FINAL, chosen per packet in the input tuser |
 | Stored values | 4-bit codes, 7 thresholds and 8 levels in registers, sums clipped to ±127 |
-| Output | y = sign · min(31, (|c| + h) >> SHIFT), SHIFT 0 to 3 per packet |
+| Output | y = sign(c) · min(31, (abs(c) + h) >> SHIFT), SHIFT 0 to 3 per packet |
 | Framing | Every beat forwarded once and in order, TLAST and the decoder's tuser copied |
 | Memory protection | Even parity per half word; a failing half is erased and logged |
 | Releases | Over APB, of one process or all, ordered against packets in flight |
