@@ -65,12 +65,15 @@ The command that CI runs is:
 make -k lint test elab coverage mutants formal
 ```
 
-CI passes `JOBS=4` on a machine of eight cores or more and keeps the default of
-two jobs elsewhere. Every target covers all three blocks. On a clean clone of the
-release, held to two cores of an eight-core machine that other runs shared, it
-took 52 minutes with two jobs. An earlier commit, which differs in one checker
-of the ORBGRAND block's file list and in documents, took 41 minutes with four
-jobs on all eight cores.
+On a machine of eight cores or more CI runs three of these targets at once,
+each with `JOBS=3`, and elsewhere one after another with the default of two
+jobs. Every proof task runs as a process of its own, JOBS at a time. Every
+target covers all three blocks. With the combining buffer in, a clean clone
+with an empty HOME took 24.7 minutes on eight cores that another job's
+synthesis and equivalence runs shared. Its time on two cores has not been
+measured. Before the combining buffer and the parallel targets, the ORBGRAND
+release took 52 minutes held to two cores with two jobs, and 41 minutes with
+four jobs on eight cores, one target after another.
 
 A release also passes `make pnr`, which runs outside CI. For each block it
 synthesizes the whole block, lays it out at full size with its RAM macros by
