@@ -39,7 +39,10 @@ column memory (hdo_grand_ctrl_mem), a sequencer (hdo_grand_ctrl_seq) and a
 result file (hdo_grand_ctrl_result). The reset synchronizer, the RAM wrapper
 and its model, the SECDED codec and the delay line are the decoder's leaf
 modules, shared unchanged. The RAM wrapper maps the 64 x 312-bit column memory
-onto two 64 x 256-bit macros of the PDK.
+onto two 64 x 256-bit macros of the PDK. The sizes that follow from NMAX and
+the fixed dimensions (the ranks of a bank, the rows and beats of a frame, the
+slot count and the widths derived from them) are defined once, in
+hdo_grand_pkg.
 
 The ranking unit of this block is its own module, built on the design of the
 decoder's ranking unit. A shared unit would need a histogram source, a lane
@@ -238,3 +241,51 @@ Total                                       about 67 + H
 ==========================================  ===================
 
 The target is 200 + H, which leaves room for an older result ahead in the FIFO.
+
+8 Reset
+=======
+
+Every unit takes the reset of hdo_grand_top through its synchronizer,
+asserted asynchronously and released on a clock edge. Only the flops on the
+RAM pins are reset synchronously, from the RAM's own reset. The reset sets
+every state, valid, counter, pointer, flag and bound, every lane enable, and
+the job fields that steer a unit (the context and slot selects, n, the cap,
+LIM and the last row), so that no decision rests on a power-up value. The
+enumerator's weight, head flag and prepared start flags and the search's best
+flag and bound are among them.
+
+A register that holds only the payload of a valid or a state, or a table
+entry that a job loads, has no reset. It is loaded in the cycle in which its
+valid or state is set and read only while that holds, so its power-up value
+is never seen. These registers are listed in the following table.
+
+=====================  ============================================  =====================
+Unit                   Registers without reset                       Read only while
+=====================  ============================================  =====================
+hdo_grand_ingest       Held beat and job word, token of the frame,   hold_valid,
+                       beat index, data and tokens of stages 1 and   frame_open and the
+                       2, output token, symbol banks                 stage valids, the
+                                                                     job of the context
+hdo_grand_rank         Output token, rows, magnitudes, levels,       out_valid and the
+                       earlier-lane counts and ranks of stages 1 to  stage valids, the
+                       3, bin increments, level counts               counting of a job
+hdo_grand_gather       Job token, r mask, data of stages 1 and 2,    A job in gather and
+                       column, s0 and permutation banks              the stage valids,
+                                                                     the job of the
+                                                                     context
+hdo_grand_search       Job token, tail syndromes, data of stages 1   job_active and the
+                       to 6, best parts and tail, output record      stage valids,
+                                                                     best_found, out_valid
+hdo_grand_search_enum  Level records and their copies, prepared      running
+                       table entry of the next weight
+hdo_grand_ctrl_seq     Job table                                     A job in the table
+hdo_grand_ctrl_mem     Row, lane and data of an access, read column  An access
+hdo_grand_ctrl_result  Data of the rebuild stages, FIFO entries      The stage valids and
+                                                                     the FIFO count
+=====================  ============================================  =====================
+
+The symbol banks are cleared at each admission and the column banks when
+gather takes a job with rows (section 2), ahead of every read. The
+enumerator's records load only on start or while it runs, and both are low
+while the search is in reset, so they keep their power-up value through a
+reset.

@@ -1156,7 +1156,11 @@ minus H is at most 73 cycles, and 113 in smoke_hamming16 (n = 16), except in
 directed_abort, directed_abort_jobs, directed_abort_timing and
 directed_fifo_full, whose sink holds results or whose aborts delay them by
 design. Every n = 256 frame of the other folders is therefore within
-200 + H by at least 127 cycles. A ``make test`` run of the
+200 + H by at least 127 cycles. After the control registers of the block were
+given a reset, all 48 folders, the two unit tests and the whole model suite
+(532 tests) were run again in the same way, and every one passed, the
+folders and unit tests with the figures of this section and of section 7.2.
+A ``make test`` run of the
 block's two unit tests and its first 34 folders, before the four folders of
 section 7.4 were added, took 31.6 s with JOBS = 3 on a machine shared with
 other runs.
@@ -1367,16 +1371,17 @@ directed_late_head, which then failed its latency limit under the head count
 before its correction in section 5.6 of the specification. It passes with the
 corrected H (section 7.1).
 
-``make formal`` ran this proof alone, with
-``FORMAL_JOBS=formal/grand_flow/grand_flow.sby`` and JOBS = 2, on a shared
-machine, with the results of the following table. The time of the prove task
-follows the load of the machine, and three earlier runs took 249 to 356 s.
+The proof file was last run after the block's control registers were given a
+reset, by sby with a build folder as its prefix and one job, so the two tasks
+ran one after the other, in 391 s in all, on a shared machine. The results are
+given in the following table. The time of the prove task follows the load of
+the machine, and four earlier runs took 249 to 376 s.
 
 ================  ================  ===============  ============
 Task              Proof             Engine           Result
 ================  ================  ===============  ============
-grand_flow_prove  Unbounded         abc pdr          Pass, 342 s
-grand_flow_cover  Cover, depth 28   smtbmc bitwuzla  Pass, 104 s
+grand_flow_prove  Unbounded         abc pdr          Pass, 307 s
+grand_flow_cover  Cover, depth 28   smtbmc bitwuzla  Pass, 84 s
 ================  ================  ===============  ============
 
 8.2 Search
@@ -1425,25 +1430,44 @@ acceptance. The harness asserts the following.
   12. The cover task reaches this bound exactly, and a bound one cycle lower
   fails.
 
+A third harness (``grand_search_reset.sv``) keeps the real enumerator in the
+search unit at n = 16, r = 4, leaves every input free in every cycle, the
+reset included, and starts from any state. It asserts the following, which
+the equivalence chain of section 9.4 rests on.
+
+* While the reset is low, the enumerator's start and running are low.
+* In a cycle in which start and running are both low, the enumerator's
+  registers without reset (the level records, their copies and the prepared
+  table entry of the next weight) keep their value.
+
+The tool reads the asynchronous reset as a reset value shown at the flop's
+output while the reset is low. Two deliberate faults, each applied to a copy,
+made the task fail: the prepared entry loaded while not running, and a
+synchronous reset of running.
+
 The tasks are listed in the following table, with the times of one run of
-the proof file with four tasks side by side on a shared machine, so each time
-includes waits for the processor. About half of each rank task goes to
-building the enumerator model.
+the proof file after the block's control registers were given a reset, its
+five tasks on two jobs on a shared machine. Each time includes waits for the
+processor, and about half of each task with the real enumerator goes to
+building its model.
 
 ============  ====================  =============  ===========  ============
 Task          Environment           Proof          Engine       Result
 ============  ====================  =============  ===========  ============
-enum16_rank   Start, flush, LIM     Unbounded,     smtbmc       Pass, 226 s
+enum16_rank   Start, flush, LIM     Unbounded,     smtbmc       Pass, 369 s
               and bound free in     induction      yices
               every cycle           length 2
-enum17_rank   As enum16_rank,       Unbounded,     smtbmc       Pass, 287 s
+enum17_rank   As enum16_rank,       Unbounded,     smtbmc       Pass, 454 s
               n = 17                induction      yices
                                     length 2
-unit16_prove  Free head source,     Unbounded,     smtbmc       Pass, 67 s
+unit16_prove  Free head source,     Unbounded,     smtbmc       Pass, 269 s
               tokens, banks and     induction      yices
               ready free            length 12
-unit16_cover  As unit16_prove       Cover,         smtbmc       Pass, 17 s
+unit16_cover  As unit16_prove       Cover,         smtbmc       Pass, 275 s
                                     depth 16       yices
+unit16_reset  Real enumerator,      Unbounded,     smtbmc       Pass, 506 s
+              every input and the   induction      yices
+              reset free            length 2
 ============  ====================  =============  ===========  ============
 
 The rank tasks leave the following open. A head is held in the harness as a
@@ -1459,8 +1483,9 @@ copy, made the rank proof fail: a heaviest-head table summed over 8 parts,
 which ends the walk at weight 108 at n = 17, and a rank of the nine-part head
 one too high in the harness.
 
-``hdo_grand_search_enum_chk`` asserts the rank of every head and the end of
-every walk in the simulator, from partition counts at any n, and
+``hdo_grand_search_enum_chk`` asserts the rank of every head, the end of
+every walk and the two properties of the reset task in the simulator, the
+first two from partition counts at any n, and
 ``hdo_grand_search_chk`` asserts order, bound, count and walk length, with H
 and G worked out for the n and LIM of each job. The search unit testbench ran
 both with every job passing, including full walks at LIM 127 for n = 16 and
@@ -1495,7 +1520,8 @@ Total                  30    15
 ``make mutants`` runs this table after the decoder's, each row on its own copy
 of the tree in the build folder. A run of the whole table
 (``dv/mutants/run.sh dv/mutants/grand_table.tsv``, the command of
-``make mutants``) ended with 27 rows killed, 1 proved equivalent and 2 waived.
+``make mutants``) ended with 27 rows killed, 1 proved equivalent and 2 waived,
+and so did a run after the control registers were given a reset.
 The rows that the first run left alive were settled as given in the
 following table.
 
@@ -1531,6 +1557,12 @@ The equivalence step first elaborates the original and the mutated module and
 compares the two netlists, and only when they differ runs eqy. eqy does not
 finish on the search units at full size, so a row there is proved only when
 the netlists are identical.
+
+When the control registers were given a reset and the stage names were
+brought to the house style, rows g03 and g15 took the renamed text of their
+line with the same fault. Rows g06, g10, g17, g20 and g27 fall on a line with
+equal lines in its file, and took the new number of their line, so that the
+runner still picks the same one.
 
 9 Layout and netlist checks
 ===========================
@@ -1587,21 +1619,23 @@ inside the netlist.
 9.3 Results
 -----------
 
-The results of the following table were measured on the whole block at
-release 1.0, in one run of ``make pnr`` with NUM_CORES = 4 on a machine
-shared with other runs.
+The results of the following table were measured on the whole block after
+its control registers were given a reset, by the four steps of ``make pnr``
+run one by one with ``TOP=hdo_grand_top``: ``make synth`` with two threads,
+``make layout`` with NUM_CORES = 2, then ``make equiv`` and
+``make gate-test``, on a machine shared with other runs.
 
 =====================  ===============================================  ================
 Check                  Result                                           Make target
 =====================  ===============================================  ================
-Synthesis              164,530 cells, 22,309 flops, 25,496 µm², worst   make synth
-                       slack +4.0 ps by the layout estimate and
-                       +54.7 ps with ideal clocks
-Routed design          178,518 cells and 2 macros, 47.6 % utilization   make layout
-                       of a 55,967 µm² core
-Setup slack, WC, BC    +186.7 ps and +770.9 ps, no negative path        make layout
-Hold slack, WC, BC     +57.3 ps and +17.5 ps, no negative path          make layout
-Routing                0 of 180,254 nets unrouted, 0 router DRC         make layout
+Synthesis              164,714 cells, 22,320 flops, 25,585 µm², worst   make synth
+                       slack +2.0 ps by the layout estimate and
+                       +33.0 ps with ideal clocks
+Routed design          177,516 cells and 2 macros, 47.6 % utilization   make layout
+                       of a 56,133 µm² core
+Setup slack, WC, BC    +44.4 ps and +706.8 ps, no negative path         make layout
+Hold slack, WC, BC     +63.2 ps and +14.6 ps, no negative path          make layout
+Routing                0 of 179,252 nets unrouted, 0 router DRC         make layout
                        violations
 Equivalence            Pass, every step of the chain of section 9.4     make equiv
 Reset from X           Pass, every control output known in reset and    make gate-test
@@ -1610,16 +1644,16 @@ Netlist case           Pass, 80 of 80 results of directed_codes         make gat
                        (n = 16 to 256) equal to the model's
 =====================  ===============================================  ================
 
-At the default effort the same text gave +4.0 ps by the layout estimate but
-−50.9 ps with ideal clocks, on paths from high fan-out copies of the
-enumerator's level records, after a change of the ID constant alone. The
-high effort build was kept because both figures are then positive. Synthesis
-took 3.2 minutes, layout 6.0 minutes, the proof 8.4 minutes and both netlist
-tests 15 s. That run proved the block after 4 reset cycles. ``make equiv`` was
-then run again on the same netlists with the reset cycles of section 9.4 and
-passed in 7.6 minutes, with the times of its table. Its RTL is that of the
-release, which differs from the synthesized text only by an unused constant
-removed from the package.
+The worst path by the layout estimate is the context select of the search's
+column read, and the worst with ideal clocks is on the enumerator loop, as at
+release 1.0. Both slacks are smaller than those of release 1.0 (+4.0 ps and
++54.7 ps), and a trial that also held the enumerator's parts at zero while
+idle gave +8.0 ps by the layout estimate but −3.8 ps with ideal clocks, on the
+enumerator loop, which that change does not touch. That change was left out.
+Synthesis took 4.7 minutes, layout 9.2 minutes, the proof 10.2 minutes and
+both netlist tests 11 s. The layout ran on the netlist of an earlier
+``make synth`` run, which the last run gave again bit for bit after edits of
+the text that change no logic.
 
 9.4 Equivalence
 ---------------
@@ -1637,34 +1671,42 @@ Step  Golden against candidate                    Mode                        Re
 ====  ==========================================  ==========================  ==========
 1     Enumerator synthesized alone, with its own  (a synthesis run, not a     Built
       stages                                      proof)
-2     Enumerator RTL against the netlist of       Replace, 1 reset cycle,     Pass, 125 s
+2     Enumerator RTL against the netlist of       Replace, 1 reset cycle,     Pass, 191 s
       step 1, size limit raised to 2^30           registers free
-3     Netlist of step 1 against the enumerator    Strict, register by         Pass, 18 s 
+3     Netlist of step 1 against the enumerator    Strict, register by         Pass, 23 s
       module in the block's netlist               register
-4     Block RTL against the block's netlist,      Replace, 2 reset cycles,    Pass, 235 s
+4     Block RTL against the block's netlist,      Replace, 2 reset cycles,    Pass, 230 s
       the enumerator a black box in both          registers free
-5     Block's synthesized netlist against the     Strict, register by         Pass, 5 s  
+5     Block's synthesized netlist against the     Strict, register by         Pass, 8 s
       routed netlist                              register
 ====  ==========================================  ==========================  ==========
 
 The claim of each replace step is one way: after the reset, every behavior of
 the netlist is one that the RTL shows from some power-up state of its
-registers that no reset sets (1,786 flops of the block, such as the result
-FIFO entries and the syndrome banks). A proof after k reset cycles holds for
-every longer reset, because ``rst_n`` stays free afterwards, so step 4 covers
-the two cycles that the specification asks for and step 2 any reset at all.
-Steps 2 and 3 show that the enumerator of the block's netlist acts as the RTL
-enumerator does after its reset. Step 4 shows that the rest of the block
-agrees when both hold the same enumerator, whose outputs the checker leaves
-free in every cycle while it compares the enumerator's inputs, its reset pin
-among them. One link is argued from the RTL and not proved: the enumerator's
-registers that no reset sets load only on ``start`` or while running, and
-both are held low while the block is in reset, so the power-up state that
-step 2 chooses for the RTL enumerator can occur inside the block. Step 5 ties
-the routed netlist to the synthesized one, flop by flop. The routed netlist
-has 736 flops fewer than the synthesized one: copies of the enumerator's
-level records whose outputs nothing reads, which layout removed, and which
-step 5 leaves unpaired.
+registers that no reset sets (19,151 register bits of the golden of step 4, by
+the checker's own list, such as the result FIFO entries and the column banks).
+A proof after k reset cycles holds for every longer reset, because ``rst_n``
+stays free afterwards, so step 4 covers the two cycles that the specification
+asks for and step 2 any reset at all. Steps 2 and 3 show that the enumerator
+of the block's netlist acts as the RTL enumerator does after its reset. Step 4
+shows that the rest of the block agrees when both hold the same enumerator,
+whose outputs the checker leaves free in every cycle while it compares the
+enumerator's inputs, its reset pin among them. The link between them is that
+the power-up state that step 2 chooses for the RTL enumerator can occur inside
+the block. The enumerator's weight, head flag and prepared start flags have a
+reset, so the registers that step 2 chooses are the level records, their
+copies and the prepared table entry. The reset task of the search proofs
+(section 8.2) proves that these hold their value through every cycle of a
+reset of the search, whose reset pin is the enumerator's, so their value when
+the reset ends is their power-up value and the chosen state can occur. A
+stronger form of step 2, which proves both ways after the reset and requires
+that the power-up value of no register without reset ever reaches a port, was
+tried on a copy whose enumerator held its parts at zero while idle. It gave no
+answer within 1,800 s, because the checker found no relation between the
+registers. Step 5 ties the routed netlist to the synthesized one, flop by
+flop. The routed netlist has 736 flops fewer than the synthesized one: copies
+of the enumerator's level records whose outputs nothing reads, which layout
+removed, and which step 5 leaves unpaired.
 
 The checker looks for no glitch on clocks and resets (``control_rule: off``).
 An unknown value of the RTL (1,026 of them, from case statements without a
@@ -1683,11 +1725,16 @@ in the flat design, so step 3 goes through the netlist of step 1.
 10.1 Checks not run
 -------------------
 
-``make lint``, ``make elab``, ``make test``, ``make coverage``, the two proof
-files of the block, the mutant table, ``make synth``, ``make layout`` at the WC
-and BC corners and ``make gate-test`` were run on the block, with the results
-of sections 7 to 9, and ``make equiv`` passed every step of its chain
-(section 9.4). The following checks were not run, or were run in part only.
+After the control registers of the block were given a reset and its stage
+names and derived sizes were brought to the house style, the following were
+run on it, with the results of sections 7 to 9: the builds of ``make lint``
+for hdo_grand_top and the block's testbenches, the read of ``make elab`` for
+hdo_grand_top, the unit tests, the 48 folders and the model tests by the rules
+of ``make test``, both proof files, the mutant table, ``make synth``,
+``make layout`` at the WC and BC corners, ``make equiv``, which passed every
+step of its chain (section 9.4), and ``make gate-test``. ``make coverage``
+was not run after these changes, so the figures of section 7.4 are those of
+release 1.0. The following checks were not run, or were run in part only.
 
 * Mutants. Two rows are waived with reasons and one is proved equivalent by
   identical netlists rather than by eqy (section 8.3).
@@ -1698,12 +1745,13 @@ of sections 7 to 9, and ``make equiv`` passed every step of its chain
   only, from a reset in the first cycle, with the cap taken as min(n, LIM).
   Longer codes and a reset in mid-walk are checked by the assertions of
   ``hdo_grand_search_enum_chk`` and ``hdo_grand_search_chk`` in simulation
-  only (section 8.2). No proof covers the ingest, ranking, gather, register
+  only (section 8.2). The reset task frees the reset in every cycle, but
+  proves only that the enumerator's records hold through a reset, at n = 16. No proof covers the ingest, ranking, gather, register
   or column memory units.
 * Equivalence. The routed netlist is proved through the synthesized netlist
   and in parts, one way, from a reset of two cycles or more, with no check
-  for glitches on clocks and resets, and one link between the enumerator's
-  proof and the block's is argued from the RTL (section 9.4).
+  for glitches on clocks and resets. The link between the enumerator's proof
+  and the block's rests on a proof of the RTL at n = 16 (section 9.4).
 * Coverage of the search unit testbench, whose build under coverage is too
   slow (section 7.4).
 * The top-level cases in four states. They start the design from two-state

@@ -7,7 +7,7 @@ module hdo_grand_ctrl
   import hdo_grand_pkg::*;
 #(
     parameter int NMAX = hdo_grand_pkg::GRAND_NMAX,
-    parameter int BANK = (NMAX < BANK_RANKS) ? NMAX : BANK_RANKS
+    parameter int BANK = bank_ranks(NMAX)
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,7 +39,7 @@ module hdo_grand_ctrl
 
     // Admission and configuration
     output logic                                           ctrl_ingest_admit_ok,
-    output grand_slot_cfg_t [               1:0]           ctrl_ingest_slot_cfg,
+    output grand_slot_cfg_t [   GRAND_SLOTS-1:0]           ctrl_ingest_slot_cfg,
     output logic            [        NPOS_W-1:0]           ctrl_ingest_sat_limit,
     input  logic                                           ingest_ctrl_admit,
     input  grand_token_t                                   ingest_ctrl_admit_token,
@@ -69,26 +69,26 @@ module hdo_grand_ctrl
   // ---------------------------------------------------------------------------
   // Internal nets
   // ---------------------------------------------------------------------------
-  logic                  regs_seq_abort;
-  logic [           1:0] seq_regs_jobs;
-  logic                  seq_all_abort_pending;
-  logic                  seq_regs_abort_done;
-  logic [           1:0] seq_regs_slot_gather;
-  logic                  seq_result_abort_valid;
-  logic [     TAG_W-1:0] seq_result_abort_tag;
-  logic                  seq_result_abort_slot;
-  logic                  result_all_commit;
-  logic                  result_all_commit_error;
-  logic                  result_seq_space;
-  logic                  regs_mem_start;
-  logic                  regs_mem_write;
-  logic                  regs_mem_slot;
-  logic [POSITION_W-1:0] regs_mem_column;
-  logic [COL_DATA_W-1:0] regs_mem_wdata;
-  logic                  mem_regs_done;
-  logic [COL_DATA_W-1:0] mem_regs_rdata;
-  logic                  mem_regs_corrected;
-  logic                  mem_regs_uncorrectable;
+  logic                    regs_seq_abort;
+  logic [GRAND_JOBS_W-1:0] seq_regs_jobs;
+  logic                    seq_all_abort_pending;
+  logic                    seq_regs_abort_done;
+  logic [ GRAND_SLOTS-1:0] seq_regs_slot_gather;
+  logic                    seq_result_abort_valid;
+  logic [       TAG_W-1:0] seq_result_abort_tag;
+  logic                    seq_result_abort_slot;
+  logic                    result_all_commit;
+  logic                    result_all_commit_error;
+  logic                    result_seq_space;
+  logic                    regs_mem_start;
+  logic                    regs_mem_write;
+  logic                    regs_mem_slot;
+  logic [  POSITION_W-1:0] regs_mem_column;
+  logic [  COL_DATA_W-1:0] regs_mem_wdata;
+  logic                    mem_regs_done;
+  logic [  COL_DATA_W-1:0] mem_regs_rdata;
+  logic                    mem_regs_corrected;
+  logic                    mem_regs_uncorrectable;
 
   // ---------------------------------------------------------------------------
   // Registers

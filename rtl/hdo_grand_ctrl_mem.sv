@@ -30,10 +30,7 @@ module hdo_grand_ctrl_mem
     output logic [ COL_ROW_W-1:0] ctrl_gather_read_data
 );
 
-  localparam int LANE_INDEX_W = $clog2(COLS_PER_ROW);
-  localparam int SLOT_ROWS = COL_ROWS / 2;
-
-  if (NMAX > SLOT_ROWS * COLS_PER_ROW) begin : g_size_check
+  if (NMAX > COL_SLOT_ROWS * COLS_PER_ROW) begin : g_size_check
     $error("hdo_grand_ctrl_mem: %0d columns do not fit in a slot of the memory", NMAX);
   end
 
@@ -51,14 +48,14 @@ module hdo_grand_ctrl_mem
   // ---------------------------------------------------------------------------
   // Column access
   // ---------------------------------------------------------------------------
-  access_state_e                    state;
-  logic                             access_write;
-  logic          [  COL_ADDR_W-1:0] access_row;
-  logic          [LANE_INDEX_W-1:0] access_lane;
-  logic          [  COL_DATA_W-1:0] access_wdata;
-  logic                             access_busy;
-  logic                             row_read_issue;
-  logic                             row_write_issue;
+  access_state_e                  state;
+  logic                           access_write;
+  logic          [COL_ADDR_W-1:0] access_row;
+  logic          [COL_LANE_W-1:0] access_lane;
+  logic          [COL_DATA_W-1:0] access_wdata;
+  logic                           access_busy;
+  logic                           row_read_issue;
+  logic                           row_write_issue;
 
   // A claim covers every row read of its job, so an access that starts only
   // without a claim never meets a gather read on the port.
@@ -91,11 +88,19 @@ module hdo_grand_ctrl_mem
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      access_write <= 1'b0;
+    end else if (regs_mem_start && (state == ACCESS_IDLE)) begin
+      access_write <= regs_mem_write;
+    end
+  end
+
+  // The access address and data are loaded with the state's move from idle
   always_ff @(posedge clk) begin
     if (regs_mem_start && (state == ACCESS_IDLE)) begin
-      access_write <= regs_mem_write;
-      access_row   <= {regs_mem_slot, regs_mem_column[POSITION_W-1:LANE_INDEX_W]};
-      access_lane  <= regs_mem_column[LANE_INDEX_W-1:0];
+      access_row   <= {regs_mem_slot, regs_mem_column[POSITION_W-1:COL_LANE_W]};
+      access_lane  <= regs_mem_column[COL_LANE_W-1:0];
       access_wdata <= regs_mem_wdata;
     end
   end
@@ -118,7 +123,7 @@ module hdo_grand_ctrl_mem
   always_comb begin
     merged_row = ctrl_gather_read_data;
     for (int lane = 0; lane < COLS_PER_ROW; lane++) begin
-      if (access_lane == LANE_INDEX_W'(lane)) begin
+      if (access_lane == COL_LANE_W'(lane)) begin
         merged_row[COL_CODE_W*lane+:COL_CODE_W] = write_code;
       end
     end

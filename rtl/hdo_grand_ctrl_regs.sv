@@ -25,8 +25,8 @@ module hdo_grand_ctrl_regs
     output logic                  irq,
 
     // Configuration
-    output grand_slot_cfg_t [       1:0] ctrl_ingest_slot_cfg,
-    output logic            [NPOS_W-1:0] ctrl_ingest_sat_limit,
+    output grand_slot_cfg_t [GRAND_SLOTS-1:0] ctrl_ingest_slot_cfg,
+    output logic            [     NPOS_W-1:0] ctrl_ingest_sat_limit,
 
     // Job events
     input logic ingest_ctrl_admit,
@@ -35,11 +35,11 @@ module hdo_grand_ctrl_regs
     input logic result_all_commit_error,
 
     // Sequencer
-    output logic       regs_seq_abort,
-    input  logic [1:0] seq_regs_jobs,
-    input  logic       seq_all_abort_pending,
-    input  logic       seq_regs_abort_done,
-    input  logic [1:0] seq_regs_slot_gather,
+    output logic                    regs_seq_abort,
+    input  logic [GRAND_JOBS_W-1:0] seq_regs_jobs,
+    input  logic                    seq_all_abort_pending,
+    input  logic                    seq_regs_abort_done,
+    input  logic [ GRAND_SLOTS-1:0] seq_regs_slot_gather,
 
     // Column access
     output logic                  regs_mem_start,
@@ -84,7 +84,6 @@ module hdo_grand_ctrl_regs
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4844_4710;
   localparam logic [NPOS_W-1:0] SAT_LIMIT_RESET = 9'h1FF;
   localparam int IRQ_W = 5;
-  localparam int EVENT_COUNT_W = $clog2(COLS_PER_ROW + 1);
 
   // Counters in address order, the two ECC counters saturating at 16 bits
   // and the rest wrapping at 32 bits
@@ -134,34 +133,34 @@ module hdo_grand_ctrl_regs
   // ---------------------------------------------------------------------------
   // Register state
   // ---------------------------------------------------------------------------
-  logic            [    NPOS_W-1:0]                  sat_limit;
-  grand_slot_cfg_t [           1:0]                  slot_cfg;
-  logic                                              mem_slot;
-  logic            [POSITION_W-1:0]                  mem_column;
-  logic            [COL_DATA_W-1:0]                  mem_data;
-  logic                                              mem_status_corrected;
-  logic                                              mem_status_uncorrectable;
-  log_t                                              ecc_log;
-  logic            [  COUNTERS-1:0][JOB_COUNT_W-1:0] count_value;
-  logic            [     IRQ_W-1:0]                  irq_status;
-  logic            [     IRQ_W-1:0]                  irq_enable;
+  logic            [     NPOS_W-1:0]                  sat_limit;
+  grand_slot_cfg_t [GRAND_SLOTS-1:0]                  slot_cfg;
+  logic                                               mem_slot;
+  logic            [ POSITION_W-1:0]                  mem_column;
+  logic            [ COL_DATA_W-1:0]                  mem_data;
+  logic                                               mem_status_corrected;
+  logic                                               mem_status_uncorrectable;
+  log_t                                               ecc_log;
+  logic            [   COUNTERS-1:0][JOB_COUNT_W-1:0] count_value;
+  logic            [      IRQ_W-1:0]                  irq_status;
+  logic            [      IRQ_W-1:0]                  irq_enable;
 
   // ---------------------------------------------------------------------------
   // Transfer control
   // ---------------------------------------------------------------------------
-  logic                                              busy;
-  logic                                              write_ok;
-  mem_phase_e                                        mem_phase;
-  logic                                              mem_command_write;
-  logic            [APB_ADDR_W-1:0]                  word_addr;
-  logic            [APB_DATA_W-1:0]                  strobe_mask;
+  logic                                               busy;
+  logic                                               write_ok;
+  mem_phase_e                                         mem_phase;
+  logic                                               mem_command_write;
+  logic            [ APB_ADDR_W-1:0]                  word_addr;
+  logic            [ APB_DATA_W-1:0]                  strobe_mask;
   // Only the command, abort and clear bits are taken from it
   /* verilator lint_off UNUSEDSIGNAL */
-  logic            [APB_DATA_W-1:0]                  masked_wdata;
+  logic            [ APB_DATA_W-1:0]                  masked_wdata;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                              transfer_begin;
-  logic                                              transfer_end;
-  logic                                              mem_cmd_begin;
+  logic                                               transfer_begin;
+  logic                                               transfer_end;
+  logic                                               mem_cmd_begin;
 
   assign word_addr = {paddr[APB_ADDR_W-1:2], 2'b00};
   for (genvar byte_index = 0; byte_index < APB_STRB_W; byte_index++) begin : g_strobe
@@ -177,17 +176,17 @@ module hdo_grand_ctrl_regs
   // ---------------------------------------------------------------------------
   // Read mux and access rules
   // ---------------------------------------------------------------------------
-  logic [APB_DATA_W-1:0]                 read_value;
-  logic                                  mapped;
-  logic                                  write_refused;
-  logic [APB_DATA_W-1:0]                 config_value;
-  logic [           1:0][APB_DATA_W-1:0] geom_value;
-  logic [APB_DATA_W-1:0]                 mem_addr_value;
+  logic [ APB_DATA_W-1:0]                 read_value;
+  logic                                   mapped;
+  logic                                   write_refused;
+  logic [ APB_DATA_W-1:0]                 config_value;
+  logic [GRAND_SLOTS-1:0][APB_DATA_W-1:0] geom_value;
+  logic [ APB_DATA_W-1:0]                 mem_addr_value;
 
   assign config_value   = {15'd0, sat_limit, 8'd0};
   assign mem_addr_value = {15'd0, mem_slot, 8'd0, mem_column};
 
-  for (genvar slot = 0; slot < 2; slot++) begin : g_geom_value
+  for (genvar slot = 0; slot < GRAND_SLOTS; slot++) begin : g_geom_value
     assign geom_value[slot] = {10'd0, slot_cfg[slot].param.r, 7'd0, slot_cfg[slot].param.n};
   end
 
@@ -347,7 +346,7 @@ module hdo_grand_ctrl_regs
     end
   end
 
-  for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+  for (genvar slot = 0; slot < GRAND_SLOTS; slot++) begin : g_slot
     localparam logic [APB_ADDR_W-1:0] SLOT_OFFSET = APB_ADDR_W'(slot * 16);
     // Reserved bits of a merged write are dropped
     /* verilator lint_off UNUSEDSIGNAL */
@@ -417,12 +416,12 @@ module hdo_grand_ctrl_regs
   // ---------------------------------------------------------------------------
   // ECC events
   // ---------------------------------------------------------------------------
-  log_t                     corrected_last;
-  log_t                     uncorrectable_last;
-  logic [EVENT_COUNT_W-1:0] corrected_events;
-  logic [EVENT_COUNT_W-1:0] uncorrectable_events;
-  logic                     log_clear;
-  logic                     log_open;
+  log_t                   corrected_last;
+  log_t                   uncorrectable_last;
+  logic [COL_COUNT_W-1:0] corrected_events;
+  logic [COL_COUNT_W-1:0] uncorrectable_events;
+  logic                   log_clear;
+  logic                   log_open;
 
   // Columns come in position order, so the last valid one of each kind has
   // the highest position of its kind in the row
@@ -479,7 +478,7 @@ module hdo_grand_ctrl_regs
   // counter therefore shows an event a cycle after the log does, and an event
   // in the access cycle of a clearing write or the cycle before is counted
   // after the clear.
-  logic [COUNTERS-1:0][EVENT_COUNT_W-1:0] count_event;
+  logic [COUNTERS-1:0][COL_COUNT_W-1:0] count_event;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -487,10 +486,10 @@ module hdo_grand_ctrl_regs
     end else begin
       count_event[COUNT_CORRECTED]     <= corrected_events;
       count_event[COUNT_UNCORRECTABLE] <= uncorrectable_events;
-      count_event[COUNT_ADMITTED]      <= EVENT_COUNT_W'(ingest_ctrl_admit);
-      count_event[COUNT_RESULTS]       <= EVENT_COUNT_W'(result_all_commit);
-      count_event[COUNT_ERRORS]        <= EVENT_COUNT_W'(result_all_commit_error);
-      count_event[COUNT_DISCARDED]     <= EVENT_COUNT_W'(ingest_ctrl_discard);
+      count_event[COUNT_ADMITTED]      <= COL_COUNT_W'(ingest_ctrl_admit);
+      count_event[COUNT_RESULTS]       <= COL_COUNT_W'(result_all_commit);
+      count_event[COUNT_ERRORS]        <= COL_COUNT_W'(result_all_commit_error);
+      count_event[COUNT_DISCARDED]     <= COL_COUNT_W'(ingest_ctrl_discard);
     end
   end
 

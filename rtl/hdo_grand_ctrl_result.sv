@@ -7,7 +7,7 @@ module hdo_grand_ctrl_result
   import hdo_grand_pkg::*;
 #(
     parameter int NMAX = hdo_grand_pkg::GRAND_NMAX,
-    parameter int BANK = (NMAX < BANK_RANKS) ? NMAX : BANK_RANKS
+    parameter int BANK = bank_ranks(NMAX)
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,37 +40,35 @@ module hdo_grand_ctrl_result
     output logic              m_axis_tlast
 );
 
-  localparam int DEPTH = 2;
+  localparam int DEPTH = GRAND_RESULT_DEPTH;
   localparam int CW_BEATS = GRAND_RESULT_BEATS - 1;
   localparam int CW_W = CW_BEATS * BEAT_W;
   localparam int FLIPS = HEAD_LEVELS + TAIL_RANKS;
-  localparam int BEAT_INDEX_W = $clog2(GRAND_RESULT_BEATS);
-  localparam int CW_BEAT_SHIFT = $clog2(BEAT_W);
 
   typedef struct packed {
-    logic                    ctx;
-    logic                    short_result;
-    logic [BEAT_INDEX_W-1:0] last_beat;
-    grand_status_t           status;
+    logic                     ctx;
+    logic                     short_result;
+    logic [RESULT_BEAT_W-1:0] last_beat;
+    grand_status_t            status;
   } job_info_t;
 
   typedef struct packed {
-    logic [BEAT_INDEX_W-1:0]                   last_beat;
+    logic [RESULT_BEAT_W-1:0]                  last_beat;
     logic [GRAND_RESULT_BEATS-1:0][BEAT_W-1:0] beats;
   } entry_t;
 
   // ---------------------------------------------------------------------------
   // Acceptance
   // ---------------------------------------------------------------------------
-  logic                       valid_taken;
-  logic                       valid_located;
-  logic                       valid_masked;
-  logic [                2:0] occupancy;
-  logic [$clog2(DEPTH+1)-1:0] count;
-  logic                       space;
-  logic                       accept;
+  logic                      valid_s1;
+  logic                      valid_s2;
+  logic                      valid_s3;
+  logic [               2:0] occupancy;
+  logic [RESULT_COUNT_W-1:0] count;
+  logic                      space;
+  logic                      accept;
 
-  assign occupancy = 3'(count) + 3'(valid_taken) + 3'(valid_located) + 3'(valid_masked);
+  assign occupancy = 3'(count) + 3'(valid_s1) + 3'(valid_s2) + 3'(valid_s3);
   assign space = occupancy < 3'(DEPTH);
   assign ctrl_search_ready = space && !seq_all_abort_pending;
   assign accept = search_ctrl_valid && ctrl_search_ready;
@@ -78,7 +76,7 @@ module hdo_grand_ctrl_result
   // Aborted results commit only after the flush has emptied the rebuild, so
   // their room is the FIFO count alone, which keeps the occupancy sum off the
   // FIFO write enables
-  assign result_seq_space = count < 2'(DEPTH);
+  assign result_seq_space = count < RESULT_COUNT_W'(DEPTH);
 
   // ---------------------------------------------------------------------------
   // Status word
@@ -86,7 +84,7 @@ module hdo_grand_ctrl_result
   grand_token_t               token;
   grand_guess_t               guess;
   grand_status_t              status;
-  job_info_t                  info_in;
+  job_info_t                  info_s0;
   logic          [NPOS_W-1:0] n_minus_one;
 
   assign token = search_ctrl_record.token;
@@ -118,12 +116,12 @@ module hdo_grand_ctrl_result
   end
 
   always_comb begin
-    info_in.ctx          = token.ctx;
-    info_in.short_result = token.cause != CAUSE_NONE;
-    info_in.status       = status;
-    info_in.last_beat    = '0;
+    info_s0.ctx          = token.ctx;
+    info_s0.short_result = token.cause != CAUSE_NONE;
+    info_s0.status       = status;
+    info_s0.last_beat    = '0;
     if (token.cause == CAUSE_NONE) begin
-      info_in.last_beat = BEAT_INDEX_W'(n_minus_one >> CW_BEAT_SHIFT) + 1'b1;
+      info_s0.last_beat = RESULT_BEAT_W'(n_minus_one >> CW_BEAT_SHIFT) + 1'b1;
     end
   end
 
@@ -132,83 +130,80 @@ module hdo_grand_ctrl_result
   // ---------------------------------------------------------------------------
   // Head level l holds the (l+1)-th largest part, and tail bit j rank j + 1
   logic                                    apply;
-  logic      [      FLIPS-1:0]             flip_in;
-  logic      [HEAD_LEVELS-1:0][PART_W-1:0] index_in;
-  job_info_t                               info_taken;
-  logic      [      FLIPS-1:0]             flip_taken;
-  logic      [HEAD_LEVELS-1:0][PART_W-1:0] index_taken;
+  logic      [      FLIPS-1:0]             flip_s0;
+  logic      [HEAD_LEVELS-1:0][PART_W-1:0] index_s0;
+  job_info_t                               info_s1;
+  logic      [      FLIPS-1:0]             flip_s1;
+  logic      [HEAD_LEVELS-1:0][PART_W-1:0] index_s1;
 
   assign apply = guess.found && (token.cause == CAUSE_NONE);
 
   for (genvar level = 0; level < HEAD_LEVELS; level++) begin : g_head_in
-    assign flip_in[level]  = apply && (guess.parts[level] != '0);
-    assign index_in[level] = guess.parts[level] - 1'b1;
+    assign flip_s0[level]  = apply && (guess.parts[level] != '0);
+    assign index_s0[level] = guess.parts[level] - 1'b1;
   end
 
   for (genvar bit_index = 0; bit_index < TAIL_RANKS; bit_index++) begin : g_tail_in
-    assign flip_in[HEAD_LEVELS+bit_index] = apply && guess.tail[bit_index];
+    assign flip_s0[HEAD_LEVELS+bit_index] = apply && guess.tail[bit_index];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_taken <= 1'b0;
-    end else if (accept || valid_taken) begin
-      valid_taken <= accept && !ctrl_all_flush;
+      valid_s1 <= 1'b0;
+    end else if (accept || valid_s1) begin
+      valid_s1 <= accept && !ctrl_all_flush;
     end
   end
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      info_taken  <= info_in;
-      flip_taken  <= flip_in;
-      index_taken <= index_in;
+      info_s1  <= info_s0;
+      flip_s1  <= flip_s0;
+      index_s1 <= index_s0;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Stage 2: positions of the flipped ranks
   // ---------------------------------------------------------------------------
-  // Parts are distinct and sum to at most LIM_MAX, so the part on level l is
-  // at most (LIM_MAX - l(l+1)/2) / (l+1). Only that range of the bank is
-  // wired to each level.
+  // Only the ranks that a part of each level can take are wired to it
   logic      [FLIPS-1:0][POSITION_W-1:0] position_next;
-  job_info_t                             info_located;
-  logic      [FLIPS-1:0]                 flip_located;
-  logic      [FLIPS-1:0][POSITION_W-1:0] position_located;
+  job_info_t                             info_s2;
+  logic      [FLIPS-1:0]                 flip_s2;
+  logic      [FLIPS-1:0][POSITION_W-1:0] position_s2;
 
   for (genvar level = 0; level < HEAD_LEVELS; level++) begin : g_head_lookup
-    localparam int PART_LIMIT = (LIM_MAX - level * (level + 1) / 2) / (level + 1);
-    localparam int RANK_LIMIT = (PART_LIMIT < BANK) ? PART_LIMIT : BANK;
+    localparam int RANK_LIMIT = level_ranks(level, BANK);
 
     always_comb begin
       position_next[level] = '0;
       for (int context_index = 0; context_index < GRAND_CONTEXTS; context_index++) begin
         for (int rank = HEAD_PART_MIN - 1; rank < RANK_LIMIT; rank++) begin
           position_next[level] |= gather_all_perm[context_index][rank] &
-              {POSITION_W{(info_taken.ctx == 1'(context_index)) &&
-                          (index_taken[level] == PART_W'(rank))}};
+              {POSITION_W{(info_s1.ctx == 1'(context_index)) &&
+                          (index_s1[level] == PART_W'(rank))}};
         end
       end
     end
   end
 
   for (genvar bit_index = 0; bit_index < TAIL_RANKS; bit_index++) begin : g_tail_lookup
-    assign position_next[HEAD_LEVELS+bit_index] = gather_all_perm[info_taken.ctx][bit_index];
+    assign position_next[HEAD_LEVELS+bit_index] = gather_all_perm[info_s1.ctx][bit_index];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_located <= 1'b0;
-    end else if (valid_taken || valid_located) begin
-      valid_located <= valid_taken && !ctrl_all_flush;
+      valid_s2 <= 1'b0;
+    end else if (valid_s1 || valid_s2) begin
+      valid_s2 <= valid_s1 && !ctrl_all_flush;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_taken) begin
-      info_located     <= info_taken;
-      flip_located     <= flip_taken;
-      position_located <= position_next;
+    if (valid_s1) begin
+      info_s2     <= info_s1;
+      flip_s2     <= flip_s1;
+      position_s2 <= position_next;
     end
   end
 
@@ -216,29 +211,29 @@ module hdo_grand_ctrl_result
   // Stage 3: flip mask
   // ---------------------------------------------------------------------------
   logic      [NMAX-1:0] mask_next;
-  job_info_t            info_masked;
-  logic      [NMAX-1:0] mask_masked;
+  job_info_t            info_s3;
+  logic      [NMAX-1:0] mask_s3;
 
   for (genvar position = 0; position < NMAX; position++) begin : g_mask
     logic [FLIPS-1:0] hit;
     for (genvar flip = 0; flip < FLIPS; flip++) begin : g_hit
-      assign hit[flip] = flip_located[flip] && (position_located[flip] == POSITION_W'(position));
+      assign hit[flip] = flip_s2[flip] && (position_s2[flip] == POSITION_W'(position));
     end
     assign mask_next[position] = |hit;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_masked <= 1'b0;
-    end else if (valid_located || valid_masked) begin
-      valid_masked <= valid_located && !ctrl_all_flush;
+      valid_s3 <= 1'b0;
+    end else if (valid_s2 || valid_s3) begin
+      valid_s3 <= valid_s2 && !ctrl_all_flush;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_located) begin
-      info_masked <= info_located;
-      mask_masked <= mask_next;
+    if (valid_s2) begin
+      info_s3 <= info_s2;
+      mask_s3 <= mask_next;
     end
   end
 
@@ -262,15 +257,15 @@ module hdo_grand_ctrl_result
 
   always_comb begin
     codeword           = '0;
-    codeword[NMAX-1:0] = ingest_all_hd[info_masked.ctx] ^ mask_masked;
+    codeword[NMAX-1:0] = ingest_all_hd[info_s3.ctx] ^ mask_s3;
   end
 
   always_comb begin
     incoming = '0;
-    if (valid_masked) begin
-      incoming.last_beat = info_masked.last_beat;
-      incoming.beats[0]  = info_masked.status;
-      if (!info_masked.short_result) begin
+    if (valid_s3) begin
+      incoming.last_beat = info_s3.last_beat;
+      incoming.beats[0]  = info_s3.status;
+      if (!info_s3.short_result) begin
         incoming.beats[GRAND_RESULT_BEATS-1:1] = codeword;
       end
     end else begin
@@ -278,18 +273,18 @@ module hdo_grand_ctrl_result
     end
   end
 
-  assign commit = valid_masked || seq_result_abort_valid;
+  assign commit = valid_s3 || seq_result_abort_valid;
   assign result_all_commit = commit;
-  assign result_all_commit_error = valid_masked ? info_masked.short_result : seq_result_abort_valid;
+  assign result_all_commit_error = valid_s3 ? info_s3.short_result : seq_result_abort_valid;
 
   // ---------------------------------------------------------------------------
   // FIFO
   // ---------------------------------------------------------------------------
-  entry_t                    entries       [DEPTH];
-  logic                      write_pointer;
-  logic                      read_pointer;
-  logic                      pop;
-  logic   [BEAT_INDEX_W-1:0] beat_index;
+  entry_t                     entries       [DEPTH];
+  logic                       write_pointer;
+  logic                       read_pointer;
+  logic                       pop;
+  logic   [RESULT_BEAT_W-1:0] beat_index;
 
   always_ff @(posedge clk) begin
     if (commit) begin
@@ -317,7 +312,7 @@ module hdo_grand_ctrl_result
     if (!rst_n) begin
       count <= '0;
     end else if (commit || pop) begin
-      count <= count + 2'(commit) - 2'(pop);
+      count <= count + RESULT_COUNT_W'(commit) - RESULT_COUNT_W'(pop);
     end
   end
 
@@ -333,7 +328,7 @@ module hdo_grand_ctrl_result
   always_comb begin
     m_axis_tdata = '0;
     for (int beat = 0; beat < GRAND_RESULT_BEATS; beat++) begin
-      if (beat_index == BEAT_INDEX_W'(beat)) begin
+      if (beat_index == RESULT_BEAT_W'(beat)) begin
         m_axis_tdata = head.beats[beat];
       end
     end

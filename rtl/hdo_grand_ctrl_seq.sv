@@ -16,14 +16,14 @@ module hdo_grand_ctrl_seq
     output logic seq_regs_abort_done,
 
     // Admission
-    output logic               ctrl_ingest_admit_ok,
-    input  logic               ingest_ctrl_admit,
+    output logic                            ctrl_ingest_admit_ok,
+    input  logic                            ingest_ctrl_admit,
     // Only the tag, slot and cause are kept
     /* verilator lint_off UNUSEDSIGNAL */
-    input  grand_token_t       ingest_ctrl_admit_token,
+    input  grand_token_t                    ingest_ctrl_admit_token,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic         [1:0] seq_regs_jobs,
-    output logic         [1:0] seq_regs_slot_gather,
+    output logic         [GRAND_JOBS_W-1:0] seq_regs_jobs,
+    output logic         [ GRAND_SLOTS-1:0] seq_regs_slot_gather,
 
     // Front end and search progress
     input logic gather_ctrl_done,
@@ -48,16 +48,17 @@ module hdo_grand_ctrl_seq
   // ---------------------------------------------------------------------------
   // Job table
   // ---------------------------------------------------------------------------
-  job_t       jobs          [DEPTH];
-  logic       write_pointer;
-  logic       read_pointer;
-  logic [1:0] count;
-  logic [1:0] started;
-  logic [1:0] count_next;
-  logic [1:0] started_next;
-  logic       push;
-  logic       pop;
-  job_t       incoming;
+  job_t                    jobs          [DEPTH];
+  logic                    write_pointer;
+  logic                    read_pointer;
+  logic [GRAND_JOBS_W-1:0] count;
+  logic [GRAND_JOBS_W-1:0] started;
+  logic [GRAND_JOBS_W-1:0] count_next;
+  logic [GRAND_JOBS_W-1:0] started_next;
+  logic                    push;
+  logic                    pop;
+  logic                    pop_started;
+  job_t                    incoming;
 
   assign push          = ingest_ctrl_admit;
   assign pop           = result_all_commit;
@@ -67,8 +68,9 @@ module hdo_grand_ctrl_seq
 
   // Jobs reach the search in admission order, so a pop takes a started job
   // whenever there is one
-  assign count_next    = count + 2'(push) - 2'(pop);
-  assign started_next  = started + 2'(search_ctrl_start) - 2'(pop && (started != '0));
+  assign count_next    = count + GRAND_JOBS_W'(push) - GRAND_JOBS_W'(pop);
+  assign pop_started   = pop && (started != '0);
+  assign started_next  = started + GRAND_JOBS_W'(search_ctrl_start) - GRAND_JOBS_W'(pop_started);
 
   always_ff @(posedge clk) begin
     if (push) begin
@@ -108,11 +110,11 @@ module hdo_grand_ctrl_seq
   // Gather status per slot
   // ---------------------------------------------------------------------------
   // A configuration error skips gather, so only a clean admission sets it
-  logic [1:0] gather_pending;
-  logic [1:0] gather_set;
-  logic [1:0] gather_clear;
+  logic [GRAND_SLOTS-1:0] gather_pending;
+  logic [GRAND_SLOTS-1:0] gather_set;
+  logic [GRAND_SLOTS-1:0] gather_clear;
 
-  for (genvar slot = 0; slot < 2; slot++) begin : g_gather
+  for (genvar slot = 0; slot < GRAND_SLOTS; slot++) begin : g_gather
     assign gather_set[slot] = push && (ingest_ctrl_admit_token.cause == CAUSE_NONE) &&
                               (ingest_ctrl_admit_token.job_word.slot == 1'(slot));
     assign gather_clear[slot] = ctrl_all_flush ||
@@ -172,7 +174,7 @@ module hdo_grand_ctrl_seq
   // ---------------------------------------------------------------------------
   logic admit_ok_next;
 
-  assign admit_ok_next = (count_next < 2'(DEPTH)) && (started_next == count_next) &&
+  assign admit_ok_next = (count_next < GRAND_JOBS_W'(DEPTH)) && (started_next == count_next) &&
                          !abort_pending_next;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -8,7 +8,7 @@ module hdo_grand_gather
 #(
     parameter  int NMAX = hdo_grand_pkg::GRAND_NMAX,
     parameter  int RMAX = hdo_grand_pkg::GRAND_RMAX,
-    localparam int BANK = (NMAX < BANK_RANKS) ? NMAX : BANK_RANKS
+    localparam int BANK = bank_ranks(NMAX)
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,7 +30,7 @@ module hdo_grand_gather
 
     // Banks per context
     output logic [GRAND_CONTEXTS-1:0][BANK-1:0][      RMAX-1:0] gather_all_column,
-    output logic [GRAND_CONTEXTS-1:0][RMAX-1:0]                 gather_all_s0,
+    output logic [GRAND_CONTEXTS-1:0][RMAX-1:0]                 gather_all_syndrome,
     output logic [GRAND_CONTEXTS-1:0][BANK-1:0][POSITION_W-1:0] gather_all_perm,
     input  logic [GRAND_CONTEXTS-1:0][NMAX-1:0]                 ingest_all_hd,
 
@@ -45,8 +45,7 @@ module hdo_grand_gather
     output grand_token_t gather_search_token
 );
 
-  localparam int ROWS = (NMAX + COLS_PER_ROW - 1) / COLS_PER_ROW;
-  localparam int LANE_INDEX_W = $clog2(COLS_PER_ROW);
+  localparam int ROWS = frame_rows(NMAX);
   localparam int GROUP_W = RANK_W / 2;
   localparam int GROUP_SIZE = 1 << GROUP_W;
   localparam int RANK_GROUPS = 1 << (RANK_W - GROUP_W);
@@ -183,13 +182,21 @@ module hdo_grand_gather
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_last_s1 <= 1'b0;
+      used_s1     <= '0;
+    end else if (place_take) begin
+      row_last_s1 <= rank_gather_place.last;
+      used_s1     <= rank_gather_place.used;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (place_take) begin
-      row_last_s1 <= rank_gather_place.last;
-      row_s1      <= rank_gather_place.row;
-      used_s1     <= rank_gather_place.used;
-      rank_s1     <= rank_gather_place.rank;
-      hd_s1       <= hd_row;
+      row_s1  <= rank_gather_place.row;
+      rank_s1 <= rank_gather_place.rank;
+      hd_s1   <= hd_row;
     end
   end
 
@@ -233,11 +240,19 @@ module hdo_grand_gather
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_last_s2 <= 1'b0;
+      used_s2     <= '0;
+    end else if (row_valid_s1) begin
+      row_last_s2 <= row_last_s1;
+      used_s2     <= used_s1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (row_valid_s1) begin
-      row_last_s2            <= row_last_s1;
       row_s2                 <= row_s1;
-      used_s2                <= used_s1;
       hd_s2                  <= hd_s1;
       event_uncorrectable_s2 <= uncorrectable_s2;
       event_syndrome_s2      <= syndrome_s2;
@@ -276,7 +291,7 @@ module hdo_grand_gather
             valid: event_valid_s2[lane],
             uncorrectable: event_uncorrectable_s2[lane],
             slot: token_q.job_word.slot,
-            column: {row_s2, LANE_INDEX_W'(lane)},
+            column: {row_s2, COL_LANE_W'(lane)},
             syndrome: event_syndrome_s2[lane]
         };
   end
@@ -304,7 +319,7 @@ module hdo_grand_gather
   logic [BANK-1:0]                   bank_write;
   logic [BANK-1:0][        RMAX-1:0] column_next;
   logic [BANK-1:0][  POSITION_W-1:0] perm_next;
-  logic [RMAX-1:0]                   s0_term;
+  logic [RMAX-1:0]                   syndrome_term;
 
   always_comb begin
     for (int entry = 0; entry < BANK; entry++) begin
@@ -315,7 +330,7 @@ module hdo_grand_gather
             rank_low_s2[lane][entry%GROUP_SIZE];
         if (hit[entry][lane]) begin
           column_next[entry] = column_next[entry] | column_s2[lane];
-          perm_next[entry]   = perm_next[entry] | {row_s2, LANE_INDEX_W'(lane)};
+          perm_next[entry]   = perm_next[entry] | {row_s2, COL_LANE_W'(lane)};
         end
       end
       bank_write[entry] = |hit[entry];
@@ -323,10 +338,10 @@ module hdo_grand_gather
   end
 
   always_comb begin
-    s0_term = '0;
+    syndrome_term = '0;
     for (int lane = 0; lane < COLS_PER_ROW; lane++) begin
       if (used_s2[lane] && hd_s2[lane]) begin
-        s0_term = s0_term ^ column_s2[lane];
+        syndrome_term = syndrome_term ^ column_s2[lane];
       end
     end
   end
@@ -351,9 +366,9 @@ module hdo_grand_gather
 
     always_ff @(posedge clk) begin
       if (clear) begin
-        gather_all_s0[ctx] <= '0;
+        gather_all_syndrome[ctx] <= '0;
       end else if (owner && row_valid_s2) begin
-        gather_all_s0[ctx] <= gather_all_s0[ctx] ^ s0_term;
+        gather_all_syndrome[ctx] <= gather_all_syndrome[ctx] ^ syndrome_term;
       end
     end
 

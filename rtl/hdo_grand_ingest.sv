@@ -20,12 +20,12 @@ module hdo_grand_ingest
     input  logic [GRAND_TUSER_W-1:0] s_axis_tuser,
 
     // Admission
-    input  logic                         ctrl_ingest_admit_ok,
-    input  grand_slot_cfg_t [       1:0] ctrl_ingest_slot_cfg,
-    input  logic            [NPOS_W-1:0] ctrl_ingest_sat_limit,
-    output logic                         ingest_ctrl_admit,
-    output grand_token_t                 ingest_ctrl_admit_token,
-    output logic                         ingest_ctrl_discard,
+    input  logic                              ctrl_ingest_admit_ok,
+    input  grand_slot_cfg_t [GRAND_SLOTS-1:0] ctrl_ingest_slot_cfg,
+    input  logic            [     NPOS_W-1:0] ctrl_ingest_sat_limit,
+    output logic                              ingest_ctrl_admit,
+    output grand_token_t                      ingest_ctrl_admit_token,
+    output logic                              ingest_ctrl_discard,
 
     // Symbol banks
     output logic [GRAND_CONTEXTS-1:0][NMAX-1:0]            ingest_all_hd,
@@ -41,7 +41,7 @@ module hdo_grand_ingest
     output grand_token_t                                ingest_rank_token
 );
 
-  localparam int BEATS_MAX = (NMAX + SYMS_PER_BEAT - 1) / SYMS_PER_BEAT;
+  localparam int BEATS_MAX = frame_beats(NMAX);
   localparam int BEAT_IDX_W = (BEATS_MAX > 1) ? $clog2(BEATS_MAX) : 1;
   localparam int LANE_IDX_W = $clog2(SYMS_PER_BEAT);
   localparam int LANE_CNT_W = $clog2(SYMS_PER_BEAT + 1);
@@ -70,8 +70,8 @@ module hdo_grand_ingest
   logic                             discard_beat;
   logic                             discard_q;
 
-  logic                             s1_valid;
-  logic                             s2_valid;
+  logic                             valid_s1;
+  logic                             valid_s2;
   logic                             out_valid;
 
   assign s_axis_tready = tready_q;
@@ -93,7 +93,7 @@ module hdo_grand_ingest
 
   // A new job is held back while the previous token is still inside this
   // unit, so the single output register can never be overwritten.
-  assign token_pending = frame_open || s1_valid || s2_valid || out_valid;
+  assign token_pending = frame_open || valid_s1 || valid_s2 || out_valid;
   assign admit = hold_valid && ctrl_ingest_admit_ok && !ctrl_all_flush && !token_pending;
 
   assign admit_cfg = ctrl_ingest_slot_cfg[hold_word.slot];
@@ -124,13 +124,13 @@ module hdo_grand_ingest
   // ---------------------------------------------------------------------------
   // Frame state
   // ---------------------------------------------------------------------------
-  logic                          s1_load;
-  logic                          s1_load_write;
-  logic                          s1_load_first;
-  logic                          s1_load_end;
-  logic         [BEAT_IDX_W-1:0] s1_load_beat;
-  logic         [    BEAT_W-1:0] s1_load_data;
-  grand_token_t                  s1_load_token;
+  logic                          valid_s0;
+  logic                          write_s0;
+  logic                          first_s0;
+  logic                          end_s0;
+  logic         [BEAT_IDX_W-1:0] beat_s0;
+  logic         [    BEAT_W-1:0] data_s0;
+  grand_token_t                  token_s0;
 
   // Outside a frame every beat without start of frame is discarded. That
   // also covers the tail of a failed frame through its TLAST.
@@ -139,28 +139,28 @@ module hdo_grand_ingest
     beat_index_next = beat_index;
     hold_load       = 1'b0;
     discard_beat    = 1'b0;
-    s1_load         = 1'b0;
-    s1_load_write   = 1'b0;
-    s1_load_first   = 1'b0;
-    s1_load_end     = 1'b0;
-    s1_load_beat    = beat_index;
-    s1_load_data    = s_axis_tdata;
-    s1_load_token   = frame_token;
+    valid_s0        = 1'b0;
+    write_s0        = 1'b0;
+    first_s0        = 1'b0;
+    end_s0          = 1'b0;
+    beat_s0         = beat_index;
+    data_s0         = s_axis_tdata;
+    token_s0        = frame_token;
 
     // first beat leaves the holding register
     if (admit) begin
-      s1_load       = 1'b1;
-      s1_load_first = 1'b1;
-      s1_load_beat  = '0;
-      s1_load_data  = hold_data;
-      s1_load_token = admit_token;
+      valid_s0 = 1'b1;
+      first_s0 = 1'b1;
+      beat_s0  = '0;
+      data_s0  = hold_data;
+      token_s0 = admit_token;
       if (config_error) begin
-        s1_load_end = 1'b1;
+        end_s0 = 1'b1;
       end else begin
-        s1_load_write = 1'b1;
+        write_s0 = 1'b1;
         if (hold_last || admit_last_beat == '0) begin
-          s1_load_end = 1'b1;
-          if (hold_last != (admit_last_beat == '0)) s1_load_token.cause = CAUSE_LENGTH;
+          end_s0 = 1'b1;
+          if (hold_last != (admit_last_beat == '0)) token_s0.cause = CAUSE_LENGTH;
         end else begin
           frame_open_next = 1'b1;
           beat_index_next = BEAT_IDX_W'(1);
@@ -173,18 +173,18 @@ module hdo_grand_ingest
       if (beat_user.sof) begin
         hold_load = 1'b1;
         if (frame_open) begin
-          s1_load             = 1'b1;
-          s1_load_end         = 1'b1;
-          s1_load_token.cause = CAUSE_LENGTH;
-          frame_open_next     = 1'b0;
+          valid_s0        = 1'b1;
+          end_s0          = 1'b1;
+          token_s0.cause  = CAUSE_LENGTH;
+          frame_open_next = 1'b0;
         end
       end else if (frame_open) begin
-        s1_load       = 1'b1;
-        s1_load_write = 1'b1;
+        valid_s0 = 1'b1;
+        write_s0 = 1'b1;
         if (s_axis_tlast || beat_index == last_beat) begin
-          s1_load_end     = 1'b1;
+          end_s0          = 1'b1;
           frame_open_next = 1'b0;
-          if (!s_axis_tlast || beat_index != last_beat) s1_load_token.cause = CAUSE_LENGTH;
+          if (!s_axis_tlast || beat_index != last_beat) token_s0.cause = CAUSE_LENGTH;
         end else begin
           beat_index_next = beat_index + 1'b1;
         end
@@ -196,7 +196,7 @@ module hdo_grand_ingest
     // Abort drops the job. The rest of a partly received frame is discarded
     // through its TLAST, and a first beat held for admission is kept.
     if (ctrl_all_flush) begin
-      s1_load         = 1'b0;
+      valid_s0        = 1'b0;
       frame_open_next = 1'b0;
     end
   end
@@ -211,6 +211,8 @@ module hdo_grand_ingest
       tready_q   <= 1'b0;
       discard_q  <= 1'b0;
       ctx_q      <= 1'b0;
+      hold_last  <= 1'b0;
+      last_beat  <= '0;
     end else begin
       frame_open <= frame_open_next;
       beat_index <= beat_index_next;
@@ -218,19 +220,19 @@ module hdo_grand_ingest
       tready_q   <= !hold_valid_next;
       discard_q  <= discard_beat;
       if (admit) ctx_q <= !ctx_q;
+      if (hold_load) hold_last <= s_axis_tlast;
+      if (admit) last_beat <= admit_last_beat;
     end
   end
 
+  // The held beat and the frame's token are read only while hold_valid or
+  // frame_open is set, and are loaded with it
   always_ff @(posedge clk) begin
     if (hold_load) begin
       hold_data <= s_axis_tdata;
-      hold_last <= s_axis_tlast;
       hold_word <= beat_user.job_word;
     end
-    if (admit) begin
-      frame_token <= admit_token;
-      last_beat   <= admit_last_beat;
-    end
+    if (admit) frame_token <= admit_token;
   end
 
   assign ingest_ctrl_discard = discard_q;
@@ -238,52 +240,51 @@ module hdo_grand_ingest
   // ---------------------------------------------------------------------------
   // Stage 1: sign and magnitude split, bank write
   // ---------------------------------------------------------------------------
-  logic                                        s1_write;
-  logic                                        s1_first;
-  logic                                        s1_end;
-  logic         [   BEAT_IDX_W-1:0]            s1_beat;
-  logic         [       BEAT_W-1:0]            s1_data;
-  grand_token_t                                s1_token;
+  logic                                        write_s1;
+  logic                                        first_s1;
+  logic                                        end_s1;
+  logic         [   BEAT_IDX_W-1:0]            beat_s1;
+  logic         [       BEAT_W-1:0]            data_s1;
+  grand_token_t                                token_s1;
 
   logic         [SYMS_PER_BEAT-1:0]            lane_hd;
   logic         [SYMS_PER_BEAT-1:0][MAG_W-1:0] lane_mag;
   logic         [SYMS_PER_BEAT-1:0]            lane_sat;
-  logic         [SYMS_PER_BEAT-1:0]            lane_used;
+  logic         [SYMS_PER_BEAT-1:0]            lane_used_s0;
+  logic         [SYMS_PER_BEAT-1:0]            lane_used_s1;
   logic         [   LANE_CNT_W-1:0]            beat_sat_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid <= 1'b0;
-      s1_write <= 1'b0;
-      s1_first <= 1'b0;
-      s1_end   <= 1'b0;
+      valid_s1     <= 1'b0;
+      write_s1     <= 1'b0;
+      first_s1     <= 1'b0;
+      end_s1       <= 1'b0;
+      lane_used_s1 <= '0;
     end else begin
-      s1_valid <= s1_load;
-      if (s1_load) begin
-        s1_write <= s1_load_write;
-        s1_first <= s1_load_first;
-        s1_end   <= s1_load_end;
+      valid_s1 <= valid_s0;
+      if (valid_s0) begin
+        write_s1     <= write_s0;
+        first_s1     <= first_s0;
+        end_s1       <= end_s0;
+        lane_used_s1 <= lane_used_s0;
       end
     end
   end
 
   // Lanes inside the frame are decoded a stage early to keep the compare off
   // the saturation count
-  logic [SYMS_PER_BEAT-1:0] load_used;
-
   always_comb begin
     for (int lane = 0; lane < SYMS_PER_BEAT; lane++) begin
-      load_used[lane] = (int'(s1_load_beat) * SYMS_PER_BEAT + lane) <
-                        int'(s1_load_token.slot_param.n);
+      lane_used_s0[lane] = (int'(beat_s0) * SYMS_PER_BEAT + lane) < int'(token_s0.slot_param.n);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_load) begin
-      s1_beat   <= s1_load_beat;
-      s1_data   <= s1_load_data;
-      s1_token  <= s1_load_token;
-      lane_used <= load_used;
+    if (valid_s0) begin
+      beat_s1  <= beat_s0;
+      data_s1  <= data_s0;
+      token_s1 <= token_s0;
     end
   end
 
@@ -293,12 +294,12 @@ module hdo_grand_ingest
   always_comb begin
     beat_sat_count = '0;
     for (int lane = 0; lane < SYMS_PER_BEAT; lane++) begin
-      lane_soft[lane] = {s1_data[lane*LANE_W+SOFT_W-1], s1_data[lane*LANE_W+:SOFT_W]};
+      lane_soft[lane] = {data_s1[lane*LANE_W+SOFT_W-1], data_s1[lane*LANE_W+:SOFT_W]};
       lane_abs[lane]  = lane_soft[lane][SOFT_W] ? -lane_soft[lane] : lane_soft[lane];
       lane_hd[lane]   = lane_soft[lane][SOFT_W];
       lane_sat[lane]  = (lane_abs[lane] >= (SOFT_W + 1)'(MAG_MAX));
       lane_mag[lane]  = lane_sat[lane] ? MAG_W'(MAG_MAX) : lane_abs[lane][MAG_W-1:0];
-      if (lane_used[lane]) beat_sat_count = beat_sat_count + LANE_CNT_W'(lane_sat[lane]);
+      if (lane_used_s1[lane]) beat_sat_count = beat_sat_count + LANE_CNT_W'(lane_sat[lane]);
     end
   end
 
@@ -315,8 +316,8 @@ module hdo_grand_ingest
   always_ff @(posedge clk) begin
     for (int ctx = 0; ctx < GRAND_CONTEXTS; ctx++) begin
       for (int pos = 0; pos < NMAX; pos++) begin
-        if (s1_valid && s1_write && s1_token.ctx == ctx[0] &&
-            int'(s1_beat) == pos / SYMS_PER_BEAT && lane_used[pos%SYMS_PER_BEAT]) begin
+        if (valid_s1 && write_s1 && token_s1.ctx == ctx[0] &&
+            int'(beat_s1) == pos / SYMS_PER_BEAT && lane_used_s1[pos%SYMS_PER_BEAT]) begin
           ingest_all_hd[ctx][pos]  <= lane_hd[pos%SYMS_PER_BEAT];
           ingest_all_mag[ctx][pos] <= lane_mag[pos%SYMS_PER_BEAT];
         end else if (bank_clear[ctx]) begin
@@ -330,51 +331,57 @@ module hdo_grand_ingest
   // ---------------------------------------------------------------------------
   // Stage 2: saturation count and histogram beat
   // ---------------------------------------------------------------------------
-  logic                                        s2_first;
-  logic                                        s2_end;
-  logic                                        s2_hist;
-  grand_token_t                                s2_token;
-  logic         [   LANE_CNT_W-1:0]            s2_sat_count;
-  logic         [SYMS_PER_BEAT-1:0]            s2_used;
-  logic         [SYMS_PER_BEAT-1:0][MAG_W-1:0] s2_lane_mag;
+  logic                                        first_s2;
+  logic                                        end_s2;
+  logic                                        hist_s2;
+  grand_token_t                                token_s2;
+  logic         [   LANE_CNT_W-1:0]            sat_count_s2;
+  logic         [SYMS_PER_BEAT-1:0]            lane_used_s2;
+  logic         [SYMS_PER_BEAT-1:0][MAG_W-1:0] lane_mag_s2;
   logic         [       NPOS_W-1:0]            sat_acc;
   logic         [       NPOS_W-1:0]            sat_total;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid <= 1'b0;
-      s2_hist  <= 1'b0;
-      s2_first <= 1'b0;
-      s2_end   <= 1'b0;
+      valid_s2     <= 1'b0;
+      hist_s2      <= 1'b0;
+      first_s2     <= 1'b0;
+      end_s2       <= 1'b0;
+      sat_count_s2 <= '0;
+      lane_used_s2 <= '0;
     end else begin
-      s2_valid <= s1_valid && !ctrl_all_flush;
-      s2_hist  <= s1_valid && s1_write && !ctrl_all_flush;
-      if (s1_valid) begin
-        s2_first <= s1_first;
-        s2_end   <= s1_end;
+      valid_s2 <= valid_s1 && !ctrl_all_flush;
+      hist_s2  <= valid_s1 && write_s1 && !ctrl_all_flush;
+      if (valid_s1) begin
+        first_s2     <= first_s1;
+        end_s2       <= end_s1;
+        sat_count_s2 <= write_s1 ? beat_sat_count : '0;
+        lane_used_s2 <= write_s1 ? lane_used_s1 : '0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_valid) begin
-      s2_token     <= s1_token;
-      s2_sat_count <= s1_write ? beat_sat_count : '0;
-      s2_used      <= s1_write ? lane_used : '0;
-      s2_lane_mag  <= lane_mag;
+    if (valid_s1) begin
+      token_s2    <= token_s1;
+      lane_mag_s2 <= lane_mag;
     end
   end
 
-  assign sat_total = (s2_first ? '0 : sat_acc) + NPOS_W'(s2_sat_count);
+  assign sat_total = (first_s2 ? '0 : sat_acc) + NPOS_W'(sat_count_s2);
 
-  always_ff @(posedge clk) begin
-    if (s2_valid) sat_acc <= sat_total;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sat_acc <= '0;
+    end else if (valid_s2) begin
+      sat_acc <= sat_total;
+    end
   end
 
-  assign ingest_rank_hist_valid = s2_hist;
-  assign ingest_rank_hist_first = s2_first;
-  assign ingest_rank_hist_used  = s2_used;
-  assign ingest_rank_hist_mag   = s2_lane_mag;
+  assign ingest_rank_hist_valid = hist_s2;
+  assign ingest_rank_hist_first = first_s2;
+  assign ingest_rank_hist_used  = lane_used_s2;
+  assign ingest_rank_hist_mag   = lane_mag_s2;
 
   // ---------------------------------------------------------------------------
   // Token output register
@@ -382,7 +389,7 @@ module hdo_grand_ingest
   logic         out_load;
   grand_token_t out_token;
 
-  assign out_load = s2_valid && s2_end && !ctrl_all_flush;
+  assign out_load = valid_s2 && end_s2 && !ctrl_all_flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -398,7 +405,7 @@ module hdo_grand_ingest
 
   always_ff @(posedge clk) begin
     if (out_load) begin
-      out_token           <= s2_token;
+      out_token           <= token_s2;
       out_token.sat_count <= sat_total;
     end
   end

@@ -5,6 +5,8 @@
 package hdo_grand_pkg;
 
   import hdo_pkg::TAG_W;
+  import hdo_pkg::BEAT_W;
+  import hdo_pkg::SYMS_PER_BEAT;
   import hdo_pkg::cause_e;
 
   // ---------------------------------------------------------------------------
@@ -20,6 +22,8 @@ package hdo_grand_pkg;
   localparam int TAIL_RANKS = 8;
   localparam int TAILS = 256;
   localparam int GRAND_CONTEXTS = 2;
+  localparam int GRAND_SLOTS = 2;
+  localparam int GRAND_RESULT_DEPTH = 2;
 
   // ---------------------------------------------------------------------------
   // Field widths
@@ -35,6 +39,18 @@ package hdo_grand_pkg;
   localparam int GRAND_TUSER_W = 17;
   localparam int GRAND_ROW_W = 5;
   localparam int GRAND_RESULT_BEATS = 5;
+  localparam int CW_BEAT_SHIFT = $clog2(BEAT_W);
+  localparam int GRAND_JOBS_W = $clog2(GRAND_CONTEXTS + 1);
+  localparam int RESULT_COUNT_W = $clog2(GRAND_RESULT_DEPTH + 1);
+  localparam int RESULT_BEAT_W = $clog2(GRAND_RESULT_BEATS);
+
+  // Head sums, and the bound of the head walk, which reaches LIM + 1
+  localparam int HEAD_SUMS = LIM_MAX + 1;
+  localparam int BOUND_W = LW_W + 1;
+
+  // Tail weights
+  localparam int TAIL_WEIGHT_MAX = (TAIL_RANKS * (TAIL_RANKS + 1)) / 2;
+  localparam int TAIL_WEIGHT_W = $clog2(TAIL_WEIGHT_MAX + 1);
 
   // ---------------------------------------------------------------------------
   // Column memory
@@ -49,9 +65,37 @@ package hdo_grand_pkg;
   localparam int COL_ROW_W = COLS_PER_ROW * COL_CODE_W;
   localparam int COL_ROWS = 64;
   localparam int COL_ADDR_W = 6;
+  localparam int COL_SLOT_ROWS = COL_ROWS / GRAND_SLOTS;
+  localparam int COL_LANE_W = $clog2(COLS_PER_ROW);
+  localparam int COL_COUNT_W = $clog2(COLS_PER_ROW + 1);
 
   // Cycles from a row read request to its stored word at gather
   localparam int GRAND_MEM_LATENCY = 2;
+
+  // ---------------------------------------------------------------------------
+  // Sizes of a build
+  // ---------------------------------------------------------------------------
+  // Ranks held in the column and permutation banks
+  function automatic int bank_ranks(int nmax);
+    return (nmax < BANK_RANKS) ? nmax : BANK_RANKS;
+  endfunction
+
+  // Rows of the column memory and beats of the input stream in a frame
+  function automatic int frame_rows(int nmax);
+    return (nmax + COLS_PER_ROW - 1) / COLS_PER_ROW;
+  endfunction
+
+  function automatic int frame_beats(int nmax);
+    return (nmax + SYMS_PER_BEAT - 1) / SYMS_PER_BEAT;
+  endfunction
+
+  // Largest rank on head level l: the parts are distinct and sum to at most
+  // LIM_MAX, so the part on level l is at most (LIM_MAX - l(l+1)/2) / (l+1)
+  function automatic int level_ranks(int level, int bank);
+    int part_max;
+    part_max = (LIM_MAX - level * (level + 1) / 2) / (level + 1);
+    return (part_max < bank) ? part_max : bank;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Enumerations

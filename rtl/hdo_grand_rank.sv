@@ -39,12 +39,10 @@ module hdo_grand_rank
     output grand_place_t rank_gather_place
 );
 
-  localparam int ROWS = (NMAX + COLS_PER_ROW - 1) / COLS_PER_ROW;
+  localparam int ROWS = frame_rows(NMAX);
   localparam int ROW_LANES = COLS_PER_ROW;
-  localparam int LANE_IDX_W = $clog2(ROW_LANES);
   localparam int BINS = 1 << MAG_W;
   localparam int CNT_W = NPOS_W;
-  localparam int INC_W = $clog2(ROW_LANES + 1);
   localparam int PREFIX_STEPS = 3;
 
   // Placement rows leave this many stages after their row reads
@@ -90,20 +88,20 @@ module hdo_grand_rank
   logic                                            out_rows;
   logic                                            claim_q;
 
-  logic                                            p1_valid;
-  logic                                            p1_first;
-  logic                                            p1_last;
-  logic         [ GRAND_ROW_W-1:0]                 p1_row;
-  logic         [   ROW_LANES-1:0]                 p1_used;
-  lane_mag_t                                       p1_mag;
+  logic                                            valid_s1;
+  logic                                            first_s1;
+  logic                                            last_s1;
+  logic         [ GRAND_ROW_W-1:0]                 row_s1;
+  logic         [   ROW_LANES-1:0]                 used_s1;
+  lane_mag_t                                       mag_s1;
 
-  logic                                            p2_valid;
-  logic                                            p2_first;
-  logic                                            p2_last;
-  logic         [ GRAND_ROW_W-1:0]                 p2_row;
-  logic         [   ROW_LANES-1:0]                 p2_used;
-  lane_mag_t                                       p2_level;
-  logic         [   ROW_LANES-1:0][LANE_IDX_W-1:0] p2_earlier;
+  logic                                            valid_s2;
+  logic                                            first_s2;
+  logic                                            last_s2;
+  logic         [ GRAND_ROW_W-1:0]                 row_s2;
+  logic         [   ROW_LANES-1:0]                 used_s2;
+  lane_mag_t                                       level_s2;
+  logic         [   ROW_LANES-1:0][COL_LANE_W-1:0] earlier_s2;
 
   assign rank_ingest_ready = (state == RANK_IDLE) && !out_valid;
   assign accept = ingest_rank_valid && rank_ingest_ready;
@@ -135,19 +133,26 @@ module hdo_grand_rank
           if (issue_last) state <= RANK_DRAIN;
         end
         RANK_DRAIN: begin
-          if (p2_valid && p2_last) state <= RANK_IDLE;
+          if (valid_s2 && last_s2) state <= RANK_IDLE;
         end
         default: state <= RANK_IDLE;
       endcase
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (accept) begin
-      job_ctx      <= ingest_rank_token.ctx;
-      job_slot     <= ingest_rank_token.job_word.slot;
-      job_n        <= ingest_rank_token.slot_param.n;
-      job_last_row <= GRAND_ROW_W'((ingest_rank_token.slot_param.n - 1'b1) >> LANE_IDX_W);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_ctx      <= 1'b0;
+      job_slot     <= 1'b0;
+      job_n        <= '0;
+      job_last_row <= '0;
+    end else begin
+      if (accept) begin
+        job_ctx      <= ingest_rank_token.ctx;
+        job_slot     <= ingest_rank_token.job_word.slot;
+        job_n        <= ingest_rank_token.slot_param.n;
+        job_last_row <= GRAND_ROW_W'((ingest_rank_token.slot_param.n - 1'b1) >> COL_LANE_W);
+      end
     end
   end
 
@@ -202,7 +207,7 @@ module hdo_grand_rank
       claim_q <= 1'b0;
     end else if (start_sort) begin
       claim_q <= 1'b1;
-    end else if (p1_valid && p1_last) begin
+    end else if (valid_s1 && last_s1) begin
       claim_q <= 1'b0;
     end
   end
@@ -219,10 +224,18 @@ module hdo_grand_rank
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_rows <= 1'b0;
+    end else if (accept) begin
+      out_rows <= start_sort;
+    end
+  end
+
+  // The token is read only while out_valid is set, and is loaded with it
   always_ff @(posedge clk) begin
     if (accept) begin
       out_token <= ingest_rank_token;
-      out_rows  <= start_sort;
     end
   end
 
@@ -252,25 +265,29 @@ module hdo_grand_rank
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p1_valid <= 1'b0;
-      p1_used  <= '0;
+      valid_s1 <= 1'b0;
+      used_s1  <= '0;
+      first_s1 <= 1'b0;
+      last_s1  <= 1'b0;
     end else begin
-      p1_valid <= issue && !ctrl_all_flush;
-      p1_used  <= (issue && !ctrl_all_flush) ? issue_used : '0;
+      valid_s1 <= issue && !ctrl_all_flush;
+      used_s1  <= (issue && !ctrl_all_flush) ? issue_used : '0;
+      if (issue) begin
+        first_s1 <= (row == '0);
+        last_s1  <= issue_last;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      p1_first <= (row == '0);
-      p1_last  <= issue_last;
-      p1_row   <= row;
-      p1_mag   <= job_rows[row];
+      row_s1 <= row;
+      mag_s1 <= job_rows[row];
     end
   end
 
-  assign rank_ctrl_read_valid = p1_valid;
-  assign rank_ctrl_read_addr  = {job_slot, p1_row};
+  assign rank_ctrl_read_valid = valid_s1;
+  assign rank_ctrl_read_addr  = {job_slot, row_s1};
 
   // ---------------------------------------------------------------------------
   // Bin increments
@@ -279,20 +296,20 @@ module hdo_grand_rank
   // enables are zero while it has nothing, so their matches simply merge.
   // Each bin counts the lanes that hit it, so the eight increments of a beat
   // never chain through one another.
-  logic [ROW_LANES-1:0]            hist_used;
-  logic [     BINS-1:0][INC_W-1:0] bin_inc;
-  logic [     BINS-1:0][INC_W-1:0] inc_q;
-  logic                            inc_valid_q;
-  logic                            inc_clear_q;
+  logic [ROW_LANES-1:0]                  hist_used;
+  logic [     BINS-1:0][COL_COUNT_W-1:0] bin_inc;
+  logic [     BINS-1:0][COL_COUNT_W-1:0] inc_q;
+  logic                                  inc_valid_q;
+  logic                                  inc_clear_q;
 
-  assign match_take = p1_valid || hist_take;
+  assign match_take = valid_s1 || hist_take;
   assign hist_used  = hist_take ? ingest_rank_hist_used : '0;
 
   always_comb begin
     for (int bin = 0; bin < BINS; bin++) begin
       bin_inc[bin] = '0;
       for (int lane = 0; lane < ROW_LANES; lane++) begin
-        if ((p1_used[lane] && int'(p1_mag[lane]) == bin) ||
+        if ((used_s1[lane] && int'(mag_s1[lane]) == bin) ||
             (hist_used[lane] && int'(ingest_rank_hist_mag[lane]) == bin)) begin
           bin_inc[bin] = bin_inc[bin] + 1'b1;
         end
@@ -306,7 +323,7 @@ module hdo_grand_rank
       inc_clear_q <= 1'b0;
     end else begin
       inc_valid_q <= match_take && !ctrl_all_flush;
-      inc_clear_q <= !p1_valid && hist_take && ingest_rank_hist_first;
+      inc_clear_q <= !valid_s1 && hist_take && ingest_rank_hist_first;
     end
   end
 
@@ -317,13 +334,13 @@ module hdo_grand_rank
   // ---------------------------------------------------------------------------
   // Placement stage 2: equal levels among earlier lanes
   // ---------------------------------------------------------------------------
-  logic [ROW_LANES-1:0][LANE_IDX_W-1:0] lane_earlier;
+  logic [ROW_LANES-1:0][COL_LANE_W-1:0] lane_earlier;
 
   always_comb begin
     for (int lane = 0; lane < ROW_LANES; lane++) begin
       lane_earlier[lane] = '0;
       for (int earlier = 0; earlier < lane; earlier++) begin
-        if (p1_used[earlier] && p1_mag[earlier] == p1_mag[lane]) begin
+        if (used_s1[earlier] && mag_s1[earlier] == mag_s1[lane]) begin
           lane_earlier[lane] = lane_earlier[lane] + 1'b1;
         end
       end
@@ -332,20 +349,25 @@ module hdo_grand_rank
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p2_valid <= 1'b0;
+      valid_s2 <= 1'b0;
+      first_s2 <= 1'b0;
+      last_s2  <= 1'b0;
+      used_s2  <= '0;
     end else begin
-      p2_valid <= p1_valid && !ctrl_all_flush;
+      valid_s2 <= valid_s1 && !ctrl_all_flush;
+      if (valid_s1) begin
+        first_s2 <= first_s1;
+        last_s2  <= last_s1;
+        used_s2  <= used_s1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (p1_valid) begin
-      p2_first   <= p1_first;
-      p2_last    <= p1_last;
-      p2_row     <= p1_row;
-      p2_used    <= p1_used;
-      p2_level   <= p1_mag;
-      p2_earlier <= lane_earlier;
+    if (valid_s1) begin
+      row_s2     <= row_s1;
+      level_s2   <= mag_s1;
+      earlier_s2 <= lane_earlier;
     end
   end
 
@@ -404,28 +426,50 @@ module hdo_grand_rank
   always_comb begin
     for (int lane = 0; lane < ROW_LANES; lane++) begin
       lane_rank[lane] = '0;
-      if (p2_used[lane]) begin
-        lane_rank[lane] = RANK_W'(bin_count[p2_level[lane]]) + RANK_W'(p2_earlier[lane]);
+      if (used_s2[lane]) begin
+        lane_rank[lane] = RANK_W'(bin_count[level_s2[lane]]) + RANK_W'(earlier_s2[lane]);
       end
     end
   end
 
+  logic                               valid_s3;
+  logic                               first_s3;
+  logic                               last_s3;
+  logic [GRAND_ROW_W-1:0]             row_s3;
+  logic [  ROW_LANES-1:0]             used_s3;
+  logic [  ROW_LANES-1:0][RANK_W-1:0] rank_s3;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rank_gather_place_valid <= 1'b0;
+      valid_s3 <= 1'b0;
+      first_s3 <= 1'b0;
+      last_s3  <= 1'b0;
+      used_s3  <= '0;
     end else begin
-      rank_gather_place_valid <= p2_valid && !ctrl_all_flush;
+      valid_s3 <= valid_s2 && !ctrl_all_flush;
+      if (valid_s2) begin
+        first_s3 <= first_s2;
+        last_s3  <= last_s2;
+        used_s3  <= used_s2;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (p2_valid) begin
-      rank_gather_place.first <= p2_first;
-      rank_gather_place.last  <= p2_last;
-      rank_gather_place.row   <= p2_row;
-      rank_gather_place.used  <= p2_used;
-      rank_gather_place.rank  <= lane_rank;
+    if (valid_s2) begin
+      row_s3  <= row_s2;
+      rank_s3 <= lane_rank;
     end
+  end
+
+  assign rank_gather_place_valid = valid_s3;
+
+  always_comb begin
+    rank_gather_place.first = first_s3;
+    rank_gather_place.last  = last_s3;
+    rank_gather_place.row   = row_s3;
+    rank_gather_place.used  = used_s3;
+    rank_gather_place.rank  = rank_s3;
   end
 
 endmodule

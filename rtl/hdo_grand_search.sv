@@ -8,7 +8,7 @@ module hdo_grand_search
 #(
     parameter  int NMAX = hdo_grand_pkg::GRAND_NMAX,
     parameter  int RMAX = hdo_grand_pkg::GRAND_RMAX,
-    localparam int BANK = (NMAX < BANK_RANKS) ? NMAX : BANK_RANKS
+    localparam int BANK = bank_ranks(NMAX)
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,7 +21,7 @@ module hdo_grand_search
 
     // Column banks and syndromes
     input logic [GRAND_CONTEXTS-1:0][BANK-1:0][RMAX-1:0] gather_all_column,
-    input logic [GRAND_CONTEXTS-1:0][RMAX-1:0]           gather_all_s0,
+    input logic [GRAND_CONTEXTS-1:0][RMAX-1:0]           gather_all_syndrome,
 
     // Records to control
     output logic          search_ctrl_start,
@@ -31,13 +31,10 @@ module hdo_grand_search
 );
 
   localparam int LEVELS = HEAD_LEVELS;
-  localparam int WEIGHT_W = LW_W + 1;
   localparam int HALF = TAIL_RANKS / 2;
   localparam int SUBSETS = 1 << HALF;
   localparam int GROUP = 16;
   localparam int GROUPS = TAILS / GROUP;
-  localparam int TAIL_W_MAX = (TAIL_RANKS * (TAIL_RANKS + 1)) >> 1;
-  localparam int TAIL_WEIGHT_W = $clog2(TAIL_W_MAX + 1);
 
   // ---------------------------------------------------------------------------
   // Tail order
@@ -61,7 +58,7 @@ module hdo_grand_search
     int position;
     table_out = '0;
     position  = 0;
-    for (int sum = 0; sum <= TAIL_W_MAX; sum++) begin
+    for (int sum = 0; sum <= TAIL_WEIGHT_MAX; sum++) begin
       for (int tail = 0; tail < TAILS; tail++) begin
         if (tail_weight(tail) == sum) begin
           table_out[position] = TAIL_RANKS'(tail);
@@ -136,15 +133,24 @@ module hdo_grand_search
   end
 
   // The cap is min(n, LIM), the largest rank that a head part can take
-  always_ff @(posedge clk) begin
-    if (accept) begin
-      job_token <= gather_search_token;
-      job_lim   <= gather_search_token.job_word.lim;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_lim <= '0;
+      job_cap <= '0;
+    end else if (accept) begin
+      job_lim <= gather_search_token.job_word.lim;
       if (gather_search_token.slot_param.n < NPOS_W'(gather_search_token.job_word.lim)) begin
         job_cap <= PART_W'(gather_search_token.slot_param.n);
       end else begin
         job_cap <= gather_search_token.job_word.lim;
       end
+    end
+  end
+
+  // The token is read only while job_active is set, and is loaded with it
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      job_token <= gather_search_token;
     end
   end
 
@@ -154,10 +160,10 @@ module hdo_grand_search
   // The banks hold still for the whole job, so this select settles long
   // before any head reads it.
   logic [BANK-1:0][RMAX-1:0] bank;
-  logic [RMAX-1:0]           bank_s0;
+  logic [RMAX-1:0]           bank_syndrome;
 
   assign bank    = gather_all_column[job_token.ctx];
-  assign bank_s0 = gather_all_s0[job_token.ctx];
+  assign bank_syndrome = gather_all_syndrome[job_token.ctx];
 
   // ---------------------------------------------------------------------------
   // Tail syndromes
@@ -191,16 +197,16 @@ module hdo_grand_search
   // ---------------------------------------------------------------------------
   // Head enumeration
   // ---------------------------------------------------------------------------
-  logic                            enum_start;
-  logic                            head_valid;
-  logic [  LEVELS-1:0][PART_W-1:0] head_part;
-  logic [    LW_W-1:0]             head_weight;
-  logic [WEIGHT_W-1:0]             best_lw;
+  logic                           enum_start;
+  logic                           head_valid;
+  logic [ LEVELS-1:0][PART_W-1:0] head_part;
+  logic [   LW_W-1:0]             head_weight;
+  logic [BOUND_W-1:0]             best_lw;
 
   assign enum_start = accept && gather_search_token.cause == CAUSE_NONE;
 
   hdo_grand_search_enum #(
-      .WEIGHT_W(WEIGHT_W)
+      .WEIGHT_W(BOUND_W)
   ) u_enum (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -270,20 +276,20 @@ module hdo_grand_search
   // ---------------------------------------------------------------------------
   // Stage 3: head syndrome and tail weight limit
   // ---------------------------------------------------------------------------
-  logic                            valid_s3;
-  logic [  LEVELS-1:0][PART_W-1:0] part_s3;
-  logic [    LW_W-1:0]             weight_s3;
-  logic [    RMAX-1:0]             syndrome_s3;
-  logic [TAIL_W_MAX:0]             allowed_s3;
-  logic [    RMAX-1:0]             syndrome_next;
-  logic [TAIL_W_MAX:0]             allowed_next;
+  logic                                 valid_s3;
+  logic [       LEVELS-1:0][PART_W-1:0] part_s3;
+  logic [         LW_W-1:0]             weight_s3;
+  logic [         RMAX-1:0]             syndrome_s3;
+  logic [TAIL_WEIGHT_MAX:0]             allowed_s3;
+  logic [         RMAX-1:0]             syndrome_next;
+  logic [TAIL_WEIGHT_MAX:0]             allowed_next;
 
   always_comb begin
-    syndrome_next = bank_s0;
+    syndrome_next = bank_syndrome;
     for (int level = 0; level < LEVELS; level++) begin
       syndrome_next = syndrome_next ^ column_s2[level];
     end
-    for (int sum = 0; sum <= TAIL_W_MAX; sum++) begin
+    for (int sum = 0; sum <= TAIL_WEIGHT_MAX; sum++) begin
       allowed_next[sum] = LW_W'(sum) <= slack_s2;
     end
   end
@@ -410,17 +416,26 @@ module hdo_grand_search
   logic                              better;
 
   assign guess_lw = weight_s6 + LW_W'(tail_weight_s6);
-  assign better   = valid_s6 && found_s6 && WEIGHT_W'(guess_lw) < best_lw;
+  assign better   = valid_s6 && found_s6 && BOUND_W'(guess_lw) < best_lw;
 
-  always_ff @(posedge clk) begin
-    if (accept) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       best_found <= 1'b0;
-      best_lw    <= WEIGHT_W'(gather_search_token.job_word.lim) + WEIGHT_W'(1);
+      best_lw    <= '0;
+    end else if (accept) begin
+      best_found <= 1'b0;
+      best_lw    <= BOUND_W'(gather_search_token.job_word.lim) + BOUND_W'(1);
     end else if (better) begin
       best_found <= 1'b1;
-      best_lw    <= WEIGHT_W'(guess_lw);
-      best_part  <= part_s6;
-      best_tail  <= tail_s6;
+      best_lw    <= BOUND_W'(guess_lw);
+    end
+  end
+
+  // The best guess is read only while best_found is set
+  always_ff @(posedge clk) begin
+    if (better) begin
+      best_part <= part_s6;
+      best_tail <= tail_s6;
     end
   end
 

@@ -5,7 +5,7 @@
 module hdo_grand_search_enum
   import hdo_grand_pkg::*;
 #(
-    parameter int WEIGHT_W = LW_W + 1
+    parameter int WEIGHT_W = BOUND_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,7 +24,7 @@ module hdo_grand_search_enum
 );
 
   localparam int LEVELS = HEAD_LEVELS;
-  localparam int SUMS = LIM_MAX + 1;
+  localparam int SUMS = HEAD_SUMS;
   localparam int SPREAD = LEVELS - 1;
   localparam int ABOVE_W = PART_W + 1;
 
@@ -681,29 +681,42 @@ module hdo_grand_search_enum
 
   // The cap is only valid from the cycle after start. The weight-0 start is a
   // single part with no level below, so its flags are clear under any cap.
-  always_ff @(posedge clk) begin
-    if (start) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight      <= '0;
+      head_ok     <= 1'b0;
       start_flags <= '0;
       start_gate  <= 1'b0;
-      ahead       <= FIRST_AHEAD;
+    end else if (start) begin
+      weight      <= '0;
+      head_ok     <= 1'b1;
+      start_flags <= '0;
+      start_gate  <= 1'b0;
     end else if (running && next_weight) begin
+      weight      <= weight_next;
+      head_ok     <= start_ok;
       start_flags <= ahead_flags;
       start_gate  <= ahead_ok;
-      ahead       <= AHEAD[weight];
+    end
+  end
+
+  // The stack, its copies and the table entry held in ahead are loaded on
+  // start and read only while running, so they are left without reset.
+  always_ff @(posedge clk) begin
+    if (start) begin
+      ahead <= FIRST_AHEAD;
+    end else if (running && next_weight) begin
+      ahead <= AHEAD[weight];
     end
   end
 
   always_ff @(posedge clk) begin
     if (start) begin
-      weight <= '0;
-      head_ok <= 1'b1;
       stack_q <= '0;
       flags_copy <= '0;
       rem_copy <= '0;
       refill_copy <= '0;
     end else if (running) begin
-      weight  <= next_weight ? weight_next : weight;
-      head_ok <= next_weight ? start_ok : head_ok;
       stack_q <= stack_next;
       for (int group = 1; group < GROUPS; group++) begin
         for (int level = 0; level < LEVELS; level++) begin

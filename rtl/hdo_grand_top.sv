@@ -40,7 +40,7 @@ module hdo_grand_top
     output logic irq
 );
 
-  localparam int BANK = (NMAX < BANK_RANKS) ? NMAX : BANK_RANKS;
+  localparam int BANK = bank_ranks(NMAX);
 
   // ---------------------------------------------------------------------------
   // Reset
@@ -62,7 +62,7 @@ module hdo_grand_top
 
   // admission and configuration
   logic                                                           ctrl_ingest_admit_ok;
-  grand_slot_cfg_t  [             1:0]                            ctrl_ingest_slot_cfg;
+  grand_slot_cfg_t  [   GRAND_SLOTS-1:0]                            ctrl_ingest_slot_cfg;
   logic             [      NPOS_W-1:0]                            ctrl_ingest_sat_limit;
   logic                                                           ingest_ctrl_admit;
   grand_token_t                                                   ingest_ctrl_admit_token;
@@ -98,7 +98,7 @@ module hdo_grand_top
 
   // column banks
   logic             [GRAND_CONTEXTS-1:0][        BANK-1:0][ RMAX-1:0] gather_all_column;
-  logic             [GRAND_CONTEXTS-1:0][        RMAX-1:0]            gather_all_s0;
+  logic             [GRAND_CONTEXTS-1:0][        RMAX-1:0]            gather_all_syndrome;
   logic             [GRAND_CONTEXTS-1:0][        BANK-1:0][POSITION_W-1:0] gather_all_perm;
 
   // gather events and token to search
@@ -187,7 +187,7 @@ module hdo_grand_top
       .rank_gather_place      (rank_gather_place),
       .ctrl_gather_read_data  (ctrl_gather_read_data),
       .gather_all_column      (gather_all_column),
-      .gather_all_s0          (gather_all_s0),
+      .gather_all_syndrome          (gather_all_syndrome),
       .gather_all_perm        (gather_all_perm),
       .ingest_all_hd          (ingest_all_hd),
       .gather_ctrl_ecc        (gather_ctrl_ecc),
@@ -212,7 +212,7 @@ module hdo_grand_top
       .search_gather_ready(search_gather_ready),
       .gather_search_token(gather_search_token),
       .gather_all_column  (gather_all_column),
-      .gather_all_s0      (gather_all_s0),
+      .gather_all_syndrome      (gather_all_syndrome),
       .search_ctrl_start  (search_ctrl_start),
       .search_ctrl_valid  (search_ctrl_valid),
       .ctrl_search_ready  (ctrl_search_ready),

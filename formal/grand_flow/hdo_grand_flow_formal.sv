@@ -37,31 +37,30 @@ module hdo_grand_flow_formal
   localparam int SLOTS = 8;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int AGE_W = 5;
-  localparam int FIFO_DEPTH = 2;
+  localparam int FIFO_DEPTH = GRAND_RESULT_DEPTH;
   localparam int OUTSTANDING_MAX = 4;
-  localparam int CW_BEAT_SHIFT = 6;
 
   // ---------------------------------------------------------------------------
   // Design
   // ---------------------------------------------------------------------------
-  logic                       ctrl_all_flush;
-  logic                       seq_all_abort_pending;
-  logic                       seq_regs_abort_done;
-  logic                       ctrl_ingest_admit_ok;
-  grand_token_t               ingest_ctrl_admit_token;
-  logic          [       1:0] seq_regs_jobs;
-  logic          [       1:0] seq_regs_slot_gather;
-  logic                       result_all_commit;
-  logic                       result_all_commit_error;
-  logic                       result_seq_space;
-  logic                       seq_result_abort_valid;
-  logic          [ TAG_W-1:0] seq_result_abort_tag;
-  logic                       seq_result_abort_slot;
-  logic                       ctrl_search_ready;
-  grand_record_t              search_ctrl_record;
-  logic                       m_axis_tvalid;
-  logic          [BEAT_W-1:0] m_axis_tdata;
-  logic                       m_axis_tlast;
+  logic                             ctrl_all_flush;
+  logic                             seq_all_abort_pending;
+  logic                             seq_regs_abort_done;
+  logic                             ctrl_ingest_admit_ok;
+  grand_token_t                     ingest_ctrl_admit_token;
+  logic          [GRAND_JOBS_W-1:0] seq_regs_jobs;
+  logic          [ GRAND_SLOTS-1:0] seq_regs_slot_gather;
+  logic                             result_all_commit;
+  logic                             result_all_commit_error;
+  logic                             result_seq_space;
+  logic                             seq_result_abort_valid;
+  logic          [       TAG_W-1:0] seq_result_abort_tag;
+  logic                             seq_result_abort_slot;
+  logic                             ctrl_search_ready;
+  grand_record_t                    search_ctrl_record;
+  logic                             m_axis_tvalid;
+  logic          [      BEAT_W-1:0] m_axis_tdata;
+  logic                             m_axis_tlast;
 
   hdo_grand_ctrl_seq u_seq (
       .clk                    (clk),
@@ -376,7 +375,8 @@ module hdo_grand_flow_formal
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      p_in_flight : assert (in_flight <= SEQ_W'(GRAND_CONTEXTS) && seq_regs_jobs == in_flight[1:0]);
+      p_in_flight :
+      assert (in_flight <= SEQ_W'(GRAND_CONTEXTS) && seq_regs_jobs == in_flight[GRAND_JOBS_W-1:0]);
       p_queued : assert (queued <= SEQ_W'(FIFO_DEPTH));
       p_outstanding : assert (in_flight + queued <= SEQ_W'(OUTSTANDING_MAX));
       p_commit_job : assert (!result_all_commit || in_flight != '0);

@@ -10,7 +10,7 @@
 module hdo_grand_search_enum
   import hdo_grand_pkg::*;
 #(
-    parameter int WEIGHT_W = LW_W + 1
+    parameter int WEIGHT_W = BOUND_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,7 +28,7 @@ module hdo_grand_search_enum
 
   localparam int LEVELS = HEAD_LEVELS;
   localparam int CAP_TOP = 17;
-  localparam int SUMS = LIM_MAX + 1;
+  localparam int SUMS = HEAD_SUMS;
   localparam int COUNT_W = 10;
 
   // ---------------------------------------------------------------------------

@@ -15,9 +15,9 @@ module grand_enum_rank
 );
 
   localparam int LEVELS = HEAD_LEVELS;
-  localparam int WEIGHT_W = LW_W + 1;
+  localparam int WEIGHT_W = BOUND_W;
   localparam int COUNT_W = 10;
-  localparam int SUMS = LIM_MAX + 1;
+  localparam int SUMS = HEAD_SUMS;
   localparam int PARTS = N - HEAD_PART_MIN + 1;
   localparam int SETS = 1 << PARTS;
   localparam int SUM_W = WEIGHT_W + 4;

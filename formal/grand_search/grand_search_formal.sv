@@ -14,7 +14,7 @@ module grand_search_formal
     input logic                                                  gather_search_valid,
     input grand_token_t                                          gather_search_token,
     input logic         [GRAND_CONTEXTS-1:0][NMAX-1:0][RMAX-1:0] gather_all_column,
-    input logic         [GRAND_CONTEXTS-1:0][RMAX-1:0]           gather_all_s0,
+    input logic         [GRAND_CONTEXTS-1:0][RMAX-1:0]           gather_all_syndrome,
     input logic                                                  ctrl_search_ready,
 
     // Free heads of the enumerator stand-in
@@ -24,7 +24,7 @@ module grand_search_formal
 );
 
   localparam int LEVELS = HEAD_LEVELS;
-  localparam int SUMS = LIM_MAX + 1;
+  localparam int SUMS = HEAD_SUMS;
   localparam int COUNT_W = 10;
   localparam int SYNDROME_DELAY = 3;
 
@@ -84,7 +84,7 @@ module grand_search_formal
       .search_gather_ready(search_gather_ready),
       .gather_search_token(gather_search_token),
       .gather_all_column  (gather_all_column),
-      .gather_all_s0      (gather_all_s0),
+      .gather_all_syndrome(gather_all_syndrome),
       .search_ctrl_start  (search_ctrl_start),
       .search_ctrl_valid  (search_ctrl_valid),
       .ctrl_search_ready  (ctrl_search_ready),
@@ -112,14 +112,14 @@ module grand_search_formal
     started  <= 1'b1;
     hold_q   <= accept || dut.job_active;
     column_q <= gather_all_column;
-    s0_q     <= gather_all_s0;
+    s0_q     <= gather_all_syndrome;
   end
 
   always_comb begin
     if (gather_search_valid) assume (gather_search_token.slot_param.n == NPOS_W'(NMAX));
     if (hold_q && dut.job_active) begin
       assume (gather_all_column[dut.job_token.ctx] == column_q[dut.job_token.ctx]);
-      assume (gather_all_s0[dut.job_token.ctx] == s0_q[dut.job_token.ctx]);
+      assume (gather_all_syndrome[dut.job_token.ctx] == s0_q[dut.job_token.ctx]);
     end
   end
 
@@ -166,7 +166,7 @@ module grand_search_formal
   logic [SYNDROME_DELAY:1][RMAX-1:0] shadow;
 
   always_comb begin
-    head_shadow = gather_all_s0[search_ctx];
+    head_shadow = gather_all_syndrome[search_ctx];
     for (int level = 0; level < LEVELS; level++) begin
       for (int rank = 1; rank <= NMAX; rank++) begin
         if (int'(dut.head_part[level]) == rank) begin
@@ -239,7 +239,7 @@ module grand_search_formal
       h_first : assert (!dut.enum_busy || dut.u_enum.first == (dut.u_enum.cycles == '0));
       h_bound :
       assert (!dut.enum_busy || !dut.u_enum.first
-          || dut.best_lw == (LW_W + 1)'(search_lim) + (LW_W + 1)'(1));
+          || dut.best_lw == BOUND_W'(search_lim) + BOUND_W'(1));
       h_length :
       assert (!dut.enum_busy || dut.u_enum.first || dut.u_enum.length == WALK[search_lim]);
       h_drain :

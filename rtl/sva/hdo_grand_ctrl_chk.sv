@@ -7,7 +7,7 @@ module hdo_grand_ctrl_chk
   import hdo_grand_pkg::*;
 #(
     parameter int NMAX = GRAND_NMAX,
-    parameter int BANK = BANK_RANKS
+    parameter int BANK = bank_ranks(NMAX)
 ) (
     input logic clk,
     input logic rst_n,

@@ -32,7 +32,6 @@ module hdo_grand_ctrl_mem_chk
 
   // Longest access, counted from its start, that the specification allows
   localparam int ACCESS_CYCLES_MAX = 48;
-  localparam int LANE_INDEX_W = $clog2(COLS_PER_ROW);
 
   // ---------------------------------------------------------------------------
   // Port sharing
@@ -89,22 +88,22 @@ module hdo_grand_ctrl_mem_chk
   // ---------------------------------------------------------------------------
   // Read-modify-write shadow
   // ---------------------------------------------------------------------------
-  logic                    start_write;
-  logic [  COL_ADDR_W-1:0] start_row;
-  logic [LANE_INDEX_W-1:0] start_lane;
-  logic [  COL_DATA_W-1:0] start_wdata;
-  logic [  COL_CODE_W-1:0] start_code;
-  logic                    shadow_pending;
-  logic                    shadow_valid;
-  logic [  COL_ADDR_W-1:0] shadow_addr;
-  logic [   COL_ROW_W-1:0] shadow_row;
-  logic                    writes_in_access;
+  logic                  start_write;
+  logic [COL_ADDR_W-1:0] start_row;
+  logic [COL_LANE_W-1:0] start_lane;
+  logic [COL_DATA_W-1:0] start_wdata;
+  logic [COL_CODE_W-1:0] start_code;
+  logic                  shadow_pending;
+  logic                  shadow_valid;
+  logic [COL_ADDR_W-1:0] shadow_addr;
+  logic [ COL_ROW_W-1:0] shadow_row;
+  logic                  writes_in_access;
 
   always_ff @(posedge clk) begin
     if (regs_mem_start) begin
       start_write <= regs_mem_write;
-      start_row   <= {regs_mem_slot, regs_mem_column[POSITION_W-1:LANE_INDEX_W]};
-      start_lane  <= regs_mem_column[LANE_INDEX_W-1:0];
+      start_row   <= {regs_mem_slot, regs_mem_column[POSITION_W-1:COL_LANE_W]};
+      start_lane  <= regs_mem_column[COL_LANE_W-1:0];
       start_wdata <= regs_mem_wdata;
     end
   end
@@ -169,7 +168,7 @@ module hdo_grand_ctrl_mem_chk
     a_column_merge :
     assert property (@(posedge clk) disable iff (!rst_n)
         ram_ce_s1 && ram_we_s1 |->
-        written == ((start_lane == LANE_INDEX_W'(lane)) ? start_code : read));
+        written == ((start_lane == COL_LANE_W'(lane)) ? start_code : read));
   end
 
   // ---------------------------------------------------------------------------

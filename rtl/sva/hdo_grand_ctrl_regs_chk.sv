@@ -9,23 +9,23 @@ module hdo_grand_ctrl_regs_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                        psel,
-    input logic                        penable,
-    input logic                        pwrite,
-    input logic [APB_ADDR_W-1:0]       paddr,
-    input logic [APB_DATA_W-1:0]       pwdata,
-    input logic [APB_STRB_W-1:0]       pstrb,
-    input logic [APB_DATA_W-1:0]       prdata,
-    input logic                        pready,
-    input logic                        pslverr,
-    input logic                        irq,
-    input logic                        regs_mem_start,
-    input logic                        regs_mem_write,
-    input logic                        regs_mem_slot,
-    input logic [           1:0]       slot_enable,
-    input logic [           1:0]       seq_regs_slot_gather,
-    input logic                        mem_regs_done,
-    input logic [           5:0][31:0] count_value,
+    input logic                                    psel,
+    input logic                                    penable,
+    input logic                                    pwrite,
+    input logic            [ APB_ADDR_W-1:0]       paddr,
+    input logic            [ APB_DATA_W-1:0]       pwdata,
+    input logic            [ APB_STRB_W-1:0]       pstrb,
+    input logic            [ APB_DATA_W-1:0]       prdata,
+    input logic                                    pready,
+    input logic                                    pslverr,
+    input logic                                    irq,
+    input logic                                    regs_mem_start,
+    input logic                                    regs_mem_write,
+    input logic                                    regs_mem_slot,
+    input grand_slot_cfg_t [GRAND_SLOTS-1:0]       slot_cfg,
+    input logic            [GRAND_SLOTS-1:0]       seq_regs_slot_gather,
+    input logic                                    mem_regs_done,
+    input logic            [            5:0][31:0] count_value,
 
     input grand_ecc_event_t [COLS_PER_ROW-1:0] ecc_event,
     input logic                                log_valid,
@@ -110,7 +110,7 @@ module hdo_grand_ctrl_regs_chk
   a_write_slot_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_mem_start && regs_mem_write |->
-      !slot_enable[regs_mem_slot] && !seq_regs_slot_gather[regs_mem_slot]);
+      !slot_cfg[regs_mem_slot].enable && !seq_regs_slot_gather[regs_mem_slot]);
 
   a_done_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -298,7 +298,7 @@ bind hdo_grand_ctrl_regs hdo_grand_ctrl_regs_chk u_regs_chk (
     .regs_mem_start      (regs_mem_start),
     .regs_mem_write      (regs_mem_write),
     .regs_mem_slot       (regs_mem_slot),
-    .slot_enable         ({slot_cfg[1].enable, slot_cfg[0].enable}),
+    .slot_cfg            (slot_cfg),
     .seq_regs_slot_gather(seq_regs_slot_gather),
     .mem_regs_done       (mem_regs_done),
     .count_value         (count_value),

@@ -6,35 +6,35 @@ module hdo_grand_ctrl_result_chk
   import hdo_pkg::*;
   import hdo_grand_pkg::*;
 #(
-    parameter int BANK = BANK_RANKS
+    parameter int BANK = bank_ranks(GRAND_NMAX)
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                                 ctrl_all_flush,
-    input logic                                 seq_all_abort_pending,
-    input logic                                 accept,
-    input logic                                 ctrl_search_ready,
-    input logic                                 record_found,
-    input cause_e                               record_cause,
-    input logic   [HEAD_LEVELS-1:0][PART_W-1:0] record_parts,
-    input logic                                 valid_taken,
-    input logic                                 valid_located,
-    input logic                                 valid_masked,
-    input logic                                 seq_result_abort_valid,
-    input logic                                 commit,
-    input logic                                 pop,
-    input logic   [            1:0]             count,
-    input logic   [            2:0]             occupancy,
-    input logic   [            2:0]             beat_index,
-    input logic   [            2:0]             head_last_beat,
-    input logic                                 m_axis_tvalid,
-    input logic                                 m_axis_tready,
-    input logic   [     BEAT_W-1:0]             m_axis_tdata,
-    input logic                                 m_axis_tlast
+    input logic                                    ctrl_all_flush,
+    input logic                                    seq_all_abort_pending,
+    input logic                                    accept,
+    input logic                                    ctrl_search_ready,
+    input logic                                    record_found,
+    input cause_e                                  record_cause,
+    input logic   [   HEAD_LEVELS-1:0][PART_W-1:0] record_parts,
+    input logic                                    valid_s1,
+    input logic                                    valid_s2,
+    input logic                                    valid_s3,
+    input logic                                    seq_result_abort_valid,
+    input logic                                    commit,
+    input logic                                    pop,
+    input logic   [RESULT_COUNT_W-1:0]             count,
+    input logic   [               2:0]             occupancy,
+    input logic   [ RESULT_BEAT_W-1:0]             beat_index,
+    input logic   [ RESULT_BEAT_W-1:0]             head_last_beat,
+    input logic                                    m_axis_tvalid,
+    input logic                                    m_axis_tready,
+    input logic   [        BEAT_W-1:0]             m_axis_tdata,
+    input logic                                    m_axis_tlast
 );
 
-  localparam int DEPTH = 2;
+  localparam int DEPTH = GRAND_RESULT_DEPTH;
   localparam int LAST_BEAT_MAX = GRAND_RESULT_BEATS - 1;
 
   // ---------------------------------------------------------------------------
@@ -49,20 +49,19 @@ module hdo_grand_ctrl_result_chk
 
   a_flush_empties :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctrl_all_flush |=> !valid_taken && !valid_located && !valid_masked);
+      ctrl_all_flush |=> !valid_s1 && !valid_s2 && !valid_s3);
 
   a_abort_rebuild_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_result_abort_valid |-> !valid_taken && !valid_located && !valid_masked);
+      seq_result_abort_valid |-> !valid_s1 && !valid_s2 && !valid_s3);
 
   a_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n) !(valid_masked && seq_result_abort_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !(valid_s3 && seq_result_abort_valid));
 
   // The rebuild wires each head level to the ranks that a guess within
   // LIM_MAX can hold there, so a part outside that range would be lost
   for (genvar level = 0; level < HEAD_LEVELS; level++) begin : g_part
-    localparam int PART_LIMIT = (LIM_MAX - level * (level + 1) / 2) / (level + 1);
-    localparam int RANK_LIMIT = (PART_LIMIT < BANK) ? PART_LIMIT : BANK;
+    localparam int RANK_LIMIT = level_ranks(level, BANK);
 
     a_part_range :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -75,7 +74,7 @@ module hdo_grand_ctrl_result_chk
   // FIFO
   // ---------------------------------------------------------------------------
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) commit |-> count < 2'(DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> count < RESULT_COUNT_W'(DEPTH));
 
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> count != '0);
@@ -124,7 +123,7 @@ module hdo_grand_ctrl_result_chk
   ));
 
   c_fifo_full :
-  cover property (@(posedge clk) disable iff (!rst_n) count == 2'(DEPTH));
+  cover property (@(posedge clk) disable iff (!rst_n) count == RESULT_COUNT_W'(DEPTH));
 
   c_stalled_beat :
   cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready);
@@ -134,8 +133,7 @@ module hdo_grand_ctrl_result_chk
       m_axis_tvalid && m_axis_tlast && beat_index == 3'(LAST_BEAT_MAX));
 
   c_flush_in_rebuild :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      ctrl_all_flush && (valid_taken || valid_located));
+  cover property (@(posedge clk) disable iff (!rst_n) ctrl_all_flush && (valid_s1 || valid_s2));
 
 endmodule
 
@@ -151,9 +149,9 @@ bind hdo_grand_ctrl_result hdo_grand_ctrl_result_chk #(
     .record_found          (search_ctrl_record.guess.found),
     .record_cause          (search_ctrl_record.token.cause),
     .record_parts          (search_ctrl_record.guess.parts),
-    .valid_taken           (valid_taken),
-    .valid_located         (valid_located),
-    .valid_masked          (valid_masked),
+    .valid_s1              (valid_s1),
+    .valid_s2              (valid_s2),
+    .valid_s3              (valid_s3),
     .seq_result_abort_valid(seq_result_abort_valid),
     .commit                (commit),
     .pop                   (pop),

@@ -9,18 +9,18 @@ module hdo_grand_ctrl_seq_chk
     input logic clk,
     input logic rst_n,
 
-    input logic       ctrl_all_flush,
-    input logic       abort_pending,
-    input logic       ctrl_ingest_admit_ok,
-    input logic       ingest_ctrl_admit,
-    input logic       search_ctrl_start,
-    input logic       gather_ctrl_done,
-    input logic       gather_ctrl_done_slot,
-    input logic [1:0] gather_pending,
-    input logic       result_all_commit,
-    input logic       seq_result_abort_valid,
-    input logic [1:0] count,
-    input logic [1:0] started
+    input logic                    ctrl_all_flush,
+    input logic                    abort_pending,
+    input logic                    ctrl_ingest_admit_ok,
+    input logic                    ingest_ctrl_admit,
+    input logic                    search_ctrl_start,
+    input logic                    gather_ctrl_done,
+    input logic                    gather_ctrl_done_slot,
+    input logic [ GRAND_SLOTS-1:0] gather_pending,
+    input logic                    result_all_commit,
+    input logic                    seq_result_abort_valid,
+    input logic [GRAND_JOBS_W-1:0] count,
+    input logic [GRAND_JOBS_W-1:0] started
 );
 
   localparam int DEPTH = GRAND_CONTEXTS;
@@ -29,7 +29,7 @@ module hdo_grand_ctrl_seq_chk
   // Job table
   // ---------------------------------------------------------------------------
   a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= 2'(DEPTH) && started <= count);
+  assert property (@(posedge clk) disable iff (!rst_n) count <= GRAND_JOBS_W'(DEPTH) && started <= count);
 
   a_one_ahead :
   assert property (@(posedge clk) disable iff (!rst_n) count - started <= 2'd1);
@@ -43,7 +43,7 @@ module hdo_grand_ctrl_seq_chk
 
   a_admit_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctrl_ingest_admit_ok |-> count < 2'(DEPTH) && started == count && !abort_pending);
+      ctrl_ingest_admit_ok |-> count < GRAND_JOBS_W'(DEPTH) && started == count && !abort_pending);
 
   a_start_has_job :
   assert property (@(posedge clk) disable iff (!rst_n) search_ctrl_start |-> started < count);

@@ -9,28 +9,28 @@ module hdo_grand_flow_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                ctrl_all_flush,
-    input logic                regs_seq_abort,
-    input logic                seq_all_abort_pending,
-    input logic                seq_regs_abort_done,
-    input logic   [       1:0] seq_regs_jobs,
-    input logic                ctrl_ingest_admit_ok,
-    input logic                ingest_ctrl_admit,
-    input logic   [ TAG_W-1:0] admit_tag,
-    input logic                admit_slot,
-    input logic                search_ctrl_start,
-    input logic                search_ctrl_valid,
-    input logic                ctrl_search_ready,
-    input logic   [ TAG_W-1:0] record_tag,
-    input logic                record_slot,
-    input cause_e              record_cause,
-    input logic   [NPOS_W-1:0] record_n,
-    input logic                seq_result_abort_valid,
-    input logic                result_all_commit,
-    input logic                m_axis_tvalid,
-    input logic                m_axis_tready,
-    input logic   [BEAT_W-1:0] m_axis_tdata,
-    input logic                m_axis_tlast
+    input logic                      ctrl_all_flush,
+    input logic                      regs_seq_abort,
+    input logic                      seq_all_abort_pending,
+    input logic                      seq_regs_abort_done,
+    input logic   [GRAND_JOBS_W-1:0] seq_regs_jobs,
+    input logic                      ctrl_ingest_admit_ok,
+    input logic                      ingest_ctrl_admit,
+    input logic   [       TAG_W-1:0] admit_tag,
+    input logic                      admit_slot,
+    input logic                      search_ctrl_start,
+    input logic                      search_ctrl_valid,
+    input logic                      ctrl_search_ready,
+    input logic   [       TAG_W-1:0] record_tag,
+    input logic                      record_slot,
+    input cause_e                    record_cause,
+    input logic   [      NPOS_W-1:0] record_n,
+    input logic                      seq_result_abort_valid,
+    input logic                      result_all_commit,
+    input logic                      m_axis_tvalid,
+    input logic                      m_axis_tready,
+    input logic   [      BEAT_W-1:0] m_axis_tdata,
+    input logic                      m_axis_tlast
 );
 
   // Bounds with m_axis_tready held high. A record accepted at cycle A has at
@@ -49,8 +49,7 @@ module hdo_grand_flow_chk
   localparam int SEQ_W = 8;
   localparam int SLOTS = 8;
   localparam int SLOT_W = $clog2(SLOTS);
-  localparam int FIFO_DEPTH = 2;
-  localparam int CW_BEAT_SHIFT = 6;
+  localparam int FIFO_DEPTH = GRAND_RESULT_DEPTH;
 
   // ---------------------------------------------------------------------------
   // Job numbers
@@ -242,7 +241,7 @@ module hdo_grand_flow_chk
   // ---------------------------------------------------------------------------
   a_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_flight <= SEQ_W'(GRAND_CONTEXTS) && seq_regs_jobs == in_flight[1:0]);
+      in_flight <= SEQ_W'(GRAND_CONTEXTS) && seq_regs_jobs == in_flight[GRAND_JOBS_W-1:0]);
 
   a_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n)

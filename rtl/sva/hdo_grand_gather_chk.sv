@@ -8,7 +8,7 @@ module hdo_grand_gather_chk
 #(
     parameter int NMAX = hdo_grand_pkg::GRAND_NMAX,
     parameter int RMAX = hdo_grand_pkg::GRAND_RMAX,
-    parameter int BANK = (NMAX < BANK_RANKS) ? NMAX : BANK_RANKS
+    parameter int BANK = bank_ranks(NMAX)
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,7 +25,7 @@ module hdo_grand_gather_chk
     /* verilator lint_on UNUSEDSIGNAL */
 
     input logic [GRAND_CONTEXTS-1:0][BANK-1:0][      RMAX-1:0] gather_all_column,
-    input logic [GRAND_CONTEXTS-1:0][RMAX-1:0]                 gather_all_s0,
+    input logic [GRAND_CONTEXTS-1:0][RMAX-1:0]                 gather_all_syndrome,
     input logic [GRAND_CONTEXTS-1:0][BANK-1:0][POSITION_W-1:0] gather_all_perm,
 
     input grand_ecc_event_t [COLS_PER_ROW-1:0] gather_ctrl_ecc,
@@ -42,7 +42,6 @@ module hdo_grand_gather_chk
     input logic [        BANK-1:0] bank_write
 );
 
-  localparam int LANE_INDEX_W = $clog2(COLS_PER_ROW);
 
   logic token_taken;
   logic offer_taken;
@@ -181,7 +180,7 @@ module hdo_grand_gather_chk
     a_write_below_n :
     assert property (@(posedge clk) disable iff (!rst_n)
         row_valid_s2 && used_s2[lane] |->
-        int'({row_s2, LANE_INDEX_W'(lane)}) < int'(job_n));
+        int'({row_s2, COL_LANE_W'(lane)}) < int'(job_n));
 
     a_event_below_n :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -225,7 +224,7 @@ module hdo_grand_gather_chk
 
     a_published_stable :
     assert property (@(posedge clk) disable iff (!rst_n) published[ctx] && !retake |=> $stable(
-        gather_all_s0[ctx]
+        gather_all_syndrome[ctx]
     ) && $stable(
         gather_all_column[ctx]
     ) && $stable(
@@ -297,7 +296,7 @@ bind hdo_grand_gather hdo_grand_gather_chk #(
     .rank_gather_place_valid(rank_gather_place_valid),
     .rank_gather_place      (rank_gather_place),
     .gather_all_column      (gather_all_column),
-    .gather_all_s0          (gather_all_s0),
+    .gather_all_syndrome    (gather_all_syndrome),
     .gather_all_perm        (gather_all_perm),
     .gather_ctrl_ecc        (gather_ctrl_ecc),
     .gather_ctrl_done       (gather_ctrl_done),

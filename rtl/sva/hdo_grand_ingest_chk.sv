@@ -35,7 +35,7 @@ module hdo_grand_ingest_chk
     input logic out_load
 );
 
-  localparam int BEATS_MAX = (NMAX + SYMS_PER_BEAT - 1) / SYMS_PER_BEAT;
+  localparam int BEATS_MAX = frame_beats(NMAX);
 
   // ---------------------------------------------------------------------------
   // Job tracking

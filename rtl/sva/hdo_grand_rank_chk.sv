@@ -32,7 +32,7 @@ module hdo_grand_rank_chk
 
     // internal state
     input logic [1:0] state,
-    input logic       p1_last
+    input logic       last_s1
 );
 
   // Encoding of the idle state of the unit
@@ -206,12 +206,12 @@ module hdo_grand_rank_chk
 
   a_claim_until_last_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rank_ctrl_mem_claim && !(rank_ctrl_read_valid && p1_last) && !ctrl_all_flush |=>
+      rank_ctrl_mem_claim && !(rank_ctrl_read_valid && last_s1) && !ctrl_all_flush |=>
       rank_ctrl_mem_claim);
 
   a_claim_released :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rank_ctrl_read_valid && p1_last |=> !rank_ctrl_mem_claim);
+      rank_ctrl_read_valid && last_s1 |=> !rank_ctrl_mem_claim);
 
   a_claim_has_rows :
   assert property (@(posedge clk) disable iff (!rst_n) rank_ctrl_mem_claim |-> job_rows);
@@ -233,14 +233,14 @@ module hdo_grand_rank_chk
 
   a_reads_consecutive :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rank_ctrl_read_valid && !p1_last && !ctrl_all_flush |=>
+      rank_ctrl_read_valid && !last_s1 && !ctrl_all_flush |=>
       rank_ctrl_read_valid && rank_ctrl_read_addr == $past(
       rank_ctrl_read_addr
   ) + 1'b1);
 
   a_last_read_row :
   assert property (@(posedge clk) disable iff (!rst_n) rank_ctrl_read_valid |->
-      p1_last == (int'(rank_ctrl_read_addr[GRAND_ROW_W-1:0]) == (job_n - 1) / COLS_PER_ROW));
+      last_s1 == (int'(rank_ctrl_read_addr[GRAND_ROW_W-1:0]) == (job_n - 1) / COLS_PER_ROW));
 
   // ---------------------------------------------------------------------------
   // Placement rows
@@ -309,5 +309,5 @@ bind hdo_grand_rank hdo_grand_rank_chk #(
     .rank_gather_place_valid(rank_gather_place_valid),
     .rank_gather_place      (rank_gather_place),
     .state                  (state),
-    .p1_last                (p1_last)
+    .last_s1                (last_s1)
 );

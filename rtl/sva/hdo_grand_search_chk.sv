@@ -6,10 +6,9 @@ module hdo_grand_search_chk
   import hdo_pkg::*;
   import hdo_grand_pkg::*;
 #(
-    parameter int NMAX = hdo_grand_pkg::GRAND_NMAX,
-    parameter int RMAX = hdo_grand_pkg::GRAND_RMAX,
-    localparam int BANK = (NMAX < BANK_RANKS) ? NMAX : BANK_RANKS,
-    localparam int TAIL_WEIGHT_CAP = $clog2((TAIL_RANKS * (TAIL_RANKS + 1)) / 2 + 1)
+    parameter  int NMAX = hdo_grand_pkg::GRAND_NMAX,
+    parameter  int RMAX = hdo_grand_pkg::GRAND_RMAX,
+    localparam int BANK = bank_ranks(NMAX)
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,7 +19,7 @@ module hdo_grand_search_chk
     input grand_token_t gather_search_token,
 
     input logic [GRAND_CONTEXTS-1:0][BANK-1:0][RMAX-1:0] gather_all_column,
-    input logic [GRAND_CONTEXTS-1:0][RMAX-1:0]           gather_all_s0,
+    input logic [GRAND_CONTEXTS-1:0][RMAX-1:0]           gather_all_syndrome,
 
     input logic          search_ctrl_start,
     input logic          search_ctrl_valid,
@@ -36,17 +35,17 @@ module hdo_grand_search_chk
     input logic [       RMAX-1:0]             syndrome_s3,
 
     // Taps for the cover points only
-    input logic                                  valid_s1,
-    input logic                                  valid_s2,
-    input logic                                  valid_s4,
-    input logic                                  valid_s5,
-    input logic                                  valid_s6,
-    input logic [TAILS-1:0]                      hit_s4,
-    input logic [TAILS-1:0][TAIL_WEIGHT_CAP-1:0] order_weight,
-    input logic                                  found_s6,
-    input logic [ LW_W-1:0]                      weight_s6,
-    input logic [ LW_W-1:0]                      guess_lw,
-    input logic                                  best_found,
+    input logic                                valid_s1,
+    input logic                                valid_s2,
+    input logic                                valid_s4,
+    input logic                                valid_s5,
+    input logic                                valid_s6,
+    input logic [TAILS-1:0]                    hit_s4,
+    input logic [TAILS-1:0][TAIL_WEIGHT_W-1:0] order_weight,
+    input logic                                found_s6,
+    input logic [ LW_W-1:0]                    weight_s6,
+    input logic [ LW_W-1:0]                    guess_lw,
+    input logic                                best_found,
 
     // Walk and job taps
     input logic enum_busy,
@@ -181,7 +180,7 @@ module hdo_grand_search_chk
   always_comb begin
     head_sum    = '0;
     head_shape  = 1'b1;
-    head_shadow = gather_all_s0[search_ctx];
+    head_shadow = gather_all_syndrome[search_ctx];
     for (int level = 0; level < LEVELS; level++) begin
       head_key[(LEVELS-1-level)*PART_W+:PART_W] = head_part[level];
       head_sum = head_sum + (LW_W + 2)'(head_part[level]);
@@ -242,7 +241,7 @@ module hdo_grand_search_chk
   // job ends at most DRAIN cycles after its walk, not counting cycles in which
   // its record waits for the one ahead.
   localparam int COUNT_W = 20;
-  localparam int SUMS = LIM_MAX + 1;
+  localparam int SUMS = HEAD_SUMS;
   localparam int DRAIN = 6;
 
   function automatic logic [2*COUNT_W-1:0] walk_counts(int n, int lim);
@@ -334,14 +333,14 @@ module hdo_grand_search_chk
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
-  logic                       better;
-  logic                       tie_later_head;
-  logic [           LW_W-1:0] best_head_weight;
-  logic                       first_hit_seen;
-  logic [TAIL_WEIGHT_CAP-1:0] first_hit_weight;
-  logic                       tail_tie;
-  logic                       tail_tie_s5;
-  logic                       tail_tie_s6;
+  logic                     better;
+  logic                     tie_later_head;
+  logic [         LW_W-1:0] best_head_weight;
+  logic                     first_hit_seen;
+  logic [TAIL_WEIGHT_W-1:0] first_hit_weight;
+  logic                     tail_tie;
+  logic                     tail_tie_s5;
+  logic                     tail_tie_s6;
 
   assign better = valid_s6 && found_s6 && (LW_W + 1)'(guess_lw) < best_lw;
   assign tie_later_head = valid_s6 && found_s6 && best_found && (LW_W + 1)'(guess_lw) == best_lw;
@@ -413,7 +412,7 @@ bind hdo_grand_search hdo_grand_search_chk #(
     .search_gather_ready(search_gather_ready),
     .gather_search_token(gather_search_token),
     .gather_all_column  (gather_all_column),
-    .gather_all_s0      (gather_all_s0),
+    .gather_all_syndrome(gather_all_syndrome),
     .search_ctrl_start  (search_ctrl_start),
     .search_ctrl_valid  (search_ctrl_valid),
     .ctrl_search_ready  (ctrl_search_ready),

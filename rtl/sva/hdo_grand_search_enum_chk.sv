@@ -5,7 +5,8 @@
 module hdo_grand_search_enum_chk
   import hdo_grand_pkg::*;
 #(
-    parameter int WEIGHT_W = LW_W + 1
+    parameter int WEIGHT_W  = BOUND_W,
+    parameter int RECORDS_W = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,11 +19,14 @@ module hdo_grand_search_enum_chk
     input logic                               head_valid,
     input logic [HEAD_LEVELS-1:0][PART_W-1:0] head_part,
     input logic [       LW_W-1:0]             head_weight,
-    input logic                               busy
+    input logic                               busy,
+
+    // Registers without reset
+    input logic [RECORDS_W-1:0] records
 );
 
   localparam int LEVELS = HEAD_LEVELS;
-  localparam int SUMS = LIM_MAX + 1;
+  localparam int SUMS = HEAD_SUMS;
   localparam int COUNT_W = 20;
 
   // ---------------------------------------------------------------------------
@@ -118,10 +122,29 @@ module hdo_grand_search_enum_chk
       stepping && !busy |-> head_count >= BELOW[cap][bound_index])
   else $error("search enum: walk ended before every head below its bound");
 
+  // The records have no reset and load only on start or while running, so a
+  // reset must find both low and leave the records as they were. A flop whose
+  // random start value is already low sees no falling edge of the reset and
+  // clears only at the first clock edge, so the checks start after two edges.
+  logic started;
+
+  initial begin
+    started = 1'b0;
+    repeat (2) @(posedge clk);
+    started = 1'b1;
+  end
+
+  assert property (@(posedge clk) started && !rst_n |-> !start && !busy)
+  else $error("search enum: start or running in reset");
+
+  assert property (@(posedge clk) started && !start && !busy |=> $stable(records))
+  else $error("search enum: records changed while idle");
+
 endmodule
 
 bind hdo_grand_search_enum hdo_grand_search_enum_chk #(
-    .WEIGHT_W(WEIGHT_W)
+    .WEIGHT_W (WEIGHT_W),
+    .RECORDS_W($bits({stack_q, flags_copy, rem_copy, refill_copy, ahead}))
 ) u_search_enum_chk (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -132,5 +155,6 @@ bind hdo_grand_search_enum hdo_grand_search_enum_chk #(
     .head_valid (head_valid),
     .head_part  (head_part),
     .head_weight(head_weight),
-    .busy       (busy)
+    .busy       (busy),
+    .records    ({stack_q, flags_copy, rem_copy, refill_copy, ahead})
 );

@@ -7,7 +7,7 @@ module tb_grand_rank;
   import hdo_grand_pkg::*;
 
   localparam int NMAX = hdo_grand_pkg::GRAND_NMAX;
-  localparam int ROWS_MAX = (NMAX + COLS_PER_ROW - 1) / COLS_PER_ROW;
+  localparam int ROWS_MAX = frame_rows(NMAX);
   localparam longint WATCHDOG_CYCLES = 500_000;
   localparam int JOB_WAIT_MAX = 2000;
   localparam int RANDOM_JOBS = 400;

@@ -22,7 +22,7 @@ module tb_grand_search_env
   // ---------------------------------------------------------------------------
   // Sizes and limits
   // ---------------------------------------------------------------------------
-  localparam int BANK = (NMAX < BANK_RANKS) ? NMAX : BANK_RANKS;
+  localparam int BANK = bank_ranks(NMAX);
   localparam bit FULL = (NMAX > 2 * GRAND_NMIN);
 
   // Cycles from a token to its record on an idle unit, beyond one per head
@@ -66,7 +66,7 @@ module tb_grand_search_env
   logic                                                   search_gather_ready;
   grand_token_t                                           gather_search_token;
   logic          [GRAND_CONTEXTS-1:0][BANK-1:0][RMAX-1:0] gather_all_column;
-  logic          [GRAND_CONTEXTS-1:0][RMAX-1:0]           gather_all_s0;
+  logic          [GRAND_CONTEXTS-1:0][RMAX-1:0]           gather_all_syndrome;
   logic                                                   search_ctrl_start;
   logic                                                   search_ctrl_valid;
   logic                                                   ctrl_search_ready;
@@ -83,7 +83,7 @@ module tb_grand_search_env
       .search_gather_ready(search_gather_ready),
       .gather_search_token(gather_search_token),
       .gather_all_column  (gather_all_column),
-      .gather_all_s0      (gather_all_s0),
+      .gather_all_syndrome(gather_all_syndrome),
       .search_ctrl_start  (search_ctrl_start),
       .search_ctrl_valid  (search_ctrl_valid),
       .ctrl_search_ready  (ctrl_search_ready),
@@ -320,7 +320,7 @@ module tb_grand_search_env
     gather_search_valid = 1'b0;
     gather_search_token = random_token();
     gather_all_column   = '0;
-    gather_all_s0       = '0;
+    gather_all_syndrome = '0;
     offer_taken         = 1'b0;
     flush_request       = 1'b0;
     reset_request       = 0;
@@ -354,7 +354,7 @@ module tb_grand_search_env
           for (int entry = 0; entry < BANK; entry++) begin
             gather_all_column[ctx][entry] = random_word(RMAX);
           end
-          gather_all_s0[ctx] = random_word(RMAX);
+          gather_all_syndrome[ctx] = random_word(RMAX);
         end
       end
 
@@ -389,12 +389,12 @@ module tb_grand_search_env
           for (int entry = 0; entry < BANK; entry++) begin
             gather_all_column[ctx][entry] = job.column[entry];
           end
-          gather_all_s0[ctx]  = job.s0;
-          offered             = job;
-          offer_taken         = 1'b0;
-          gather_search_token = job.token;
-          gather_search_valid = 1'b1;
-          gap_left            = $urandom_range(gap_max);
+          gather_all_syndrome[ctx] = job.s0;
+          offered                  = job;
+          offer_taken              = 1'b0;
+          gather_search_token      = job.token;
+          gather_search_valid      = 1'b1;
+          gap_left                 = $urandom_range(gap_max);
         end
       end
     end
