@@ -7,6 +7,7 @@ rtl/sva/hdo_ctrl_seq_chk.sv
 rtl/sva/hdo_gje_chk.sv
 rtl/sva/hdo_ingest_chk.sv
 rtl/sva/hdo_metric_chk.sv
+rtl/sva/hdo_ram_pin_chk.sv
 rtl/sva/hdo_ram_sp_chk.sv
 rtl/sva/hdo_rank_chk.sv
 rtl/sva/hdo_reenc_chk.sv

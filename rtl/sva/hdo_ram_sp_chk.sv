@@ -14,30 +14,14 @@ module hdo_ram_sp_chk #(
     input logic [  BITS-1:0] wdata
 );
 
-  // ---------------------------------------------------------------------------
-  // Edge time
-  // ---------------------------------------------------------------------------
-  realtime edge_time;
-
-  initial edge_time = 0.0;
-
-  // Blocking on purpose, so the time is set before any pin flop updates
-  /* verilator lint_off BLKSEQ */
-  always @(posedge clk) begin
-    edge_time = $realtime;
-  end
-  /* verilator lint_on BLKSEQ */
-
-  // ---------------------------------------------------------------------------
-  // Pin changes
-  // ---------------------------------------------------------------------------
-  always @(ce or we or addr or wdata) begin
-    if ($realtime != 0.0) begin
-      a_pins_on_edge :
-      assert ($realtime == edge_time)
-      else $error("RAM pin changed at %0t, away from the clock edge at %0t", $realtime, edge_time);
-    end
-  end
+  // Pins move only at rising edges
+  hdo_ram_pin_chk #(
+      .PINS_W(2 + ADDR_W + BITS)
+  ) u_pins_chk (
+      .clk   (clk),
+      .enable(1'b1),
+      .pins  ({ce, we, addr, wdata})
+  );
 
   a_write_known :
   assert property (@(posedge clk) ce |-> !$isunknown(we) && !$isunknown(addr));
