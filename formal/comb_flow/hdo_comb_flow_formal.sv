@@ -342,8 +342,7 @@ module hdo_comb_flow_formal
     if (running) begin
       // Reset has ended for good
       l_reset :
-      assert (rst_n && u_top.u_reset_sync.sync_stages == 2'b11 &&
-              u_top.u_reset_sync.ram_stages == 2'b11);
+      assert (rst_n && u_top.u_reset_sync.sync_stage && u_top.u_reset_sync.ram_stages == 2'b11);
 
       // APB completer
       l_apb :
