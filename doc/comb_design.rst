@@ -115,6 +115,24 @@ applied first and is not marked. When no other packet of the process is queued
 or being pushed, the release invalidates the entry at the end of the access
 cycle, after that cycle's commit.
 
+2.5 Reset
+---------
+
+The reset synchronizer gives two resets that are released at the same edge.
+``rst_n_sync`` asserts at once, and it clears the valid flag of the input
+register, the valid bits of the stages, ctrl and egress, so admission and the
+ports stop in that cycle. ``rst_n_ram`` asserts at the second edge after
+``rst_n`` falls and acts only at clock edges. It resets the bank pin flops and
+the ingest and merge flops that reach their inputs through logic: the beat
+kind and job of the input register, the packet state, the phase, the credits,
+the write request of s3, a copy of the input register's valid flag that
+stands in for it in the read request, and the entry file and busy bits of
+ctrl, which the read request of a SOF beat looks up. Addresses and write data come from stage
+registers without reset, and s3 takes a copy of the thresholds with its token,
+because the table registers are cleared at once. The requests of the cycle in
+which reset asserts therefore reach the pins whole at the next edge, and later
+requests are empty, because the stages that feed them are in reset.
+
 3 Budgets
 =========
 

@@ -317,7 +317,8 @@ reads as zero. The reset values are those of section 5.3.
 ---------------
 
 * STATUS.IN_FLIGHT is the number of packets in flight, at most 8.
-  STATUS.VALID is the number of valid entries, 0 to 16.
+  STATUS.VALID is the number of valid entries, 0 to 16. STATUS shows an
+  admission, commit or release from the cycle after it.
 * A write to RELEASE with PSTRB[0] set releases the process in PROCESS, or
   every process when ALL is one (ALL counts only with PSTRB[1] set). A write
   with PSTRB[0] clear does nothing.
@@ -386,10 +387,13 @@ and ``pready`` are low. ``s_axis_tready`` rises one cycle later than that at
 the earliest, because it is formed from the input register's state. An APB write that had not completed is not performed.
 
 RAM contents survive reset but are never read before a new write (section 5.5).
-The RAM address, data and enables are driven by flops that are reset
-synchronously, two cycles after ``rst_n`` falls, so an asynchronous reset never
-changes them between clock edges. A write in flight when reset asserts may or
-may not be performed, and no other word is disturbed.
+The RAM address, data and enables are driven by flops with a synchronous reset
+that asserts at the second clock edge after ``rst_n`` falls and is released with
+the logic, so an asynchronous reset never changes them between clock edges.
+A write issued in the cycle in which reset asserts is performed whole, at its
+own address and with its own data, or not at all, and no other word is
+disturbed. Reads issued before the RAM reset reaches the pins may read any
+word, and their data is dropped.
 
 10 Concurrent requests
 ======================

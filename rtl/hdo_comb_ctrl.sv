@@ -11,6 +11,7 @@ module hdo_comb_ctrl
 ) (
     input logic clk,
     input logic rst_n,
+    input logic rst_n_ram,
 
     // Register interface
     input  logic                  psel,
@@ -94,6 +95,7 @@ module hdo_comb_ctrl
   ) u_entry (
       .clk                       (clk),
       .rst_n                     (rst_n),
+      .rst_n_ram                 (rst_n_ram),
       .ingest_all_token_valid_s0 (ingest_all_token_valid_s0),
       .ingest_all_token_s0       (ingest_all_token_s0),
       .merge_ctrl_commit_valid_s4(merge_ctrl_commit_valid_s4),

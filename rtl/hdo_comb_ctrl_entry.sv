@@ -11,6 +11,7 @@ module hdo_comb_ctrl_entry
 ) (
     input logic clk,
     input logic rst_n,
+    input logic rst_n_ram,
 
     // Admission; only the packet fields of a first token are kept
     input logic        ingest_all_token_valid_s0,
@@ -92,8 +93,8 @@ module hdo_comb_ctrl_entry
     assign release_now[proc] = regs_entry_release[proc] && !busy_next[proc];
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk) begin
+    if (!rst_n_ram) begin
       busy <= '0;
     end else begin
       busy <= busy_next;
@@ -198,8 +199,8 @@ module hdo_comb_ctrl_entry
 
     assign commit_hit = commit && (head_proc == PROC_W'(proc)) && !commit_keep;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk) begin
+      if (!rst_n_ram) begin
         entries[proc] <= '0;
       end else if (release_now[proc]) begin
         entries[proc] <= '0;

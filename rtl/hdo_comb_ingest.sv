@@ -6,11 +6,13 @@ module hdo_comb_ingest
   import hdo_pkg::*;
   import hdo_comb_pkg::*;
 #(
-    parameter int PROCS     = COMB_PROCS,
-    parameter int BEATS_MAX = COMB_BEATS_MAX
+    parameter  int PROCS     = COMB_PROCS,
+    parameter  int BEATS_MAX = COMB_BEATS_MAX,
+    localparam int ADDRESS_W = comb_word_addr_w(PROCS, BEATS_MAX)
 ) (
     input logic clk,
     input logic rst_n,
+    input logic rst_n_ram,
 
     // Soft values in
     input  logic                    s_axis_tvalid,
@@ -28,11 +30,17 @@ module hdo_comb_ingest
 
     // Admission
     output logic        ingest_all_token_valid_s0,
-    output comb_token_t ingest_all_token_s0
+    output comb_token_t ingest_all_token_s0,
+
+    // Bank read request
+    output logic                 ingest_store_read_s0,
+    output logic                 ingest_store_bank_s0,
+    output logic [ADDRESS_W-1:0] ingest_store_addr_s0
 );
 
   localparam int CREDIT_W = $clog2(COMB_FIFO_DEPTH + 1);
   localparam int INDEX_W = comb_index_w(BEATS_MAX);
+  localparam int PROCESS_W = comb_process_w(PROCS);
 
   // ---------------------------------------------------------------------------
   // Declarations
@@ -43,6 +51,7 @@ module hdo_comb_ingest
 
   // input register
   logic                       hold_valid;
+  logic                       request_valid;
   logic        [  BEAT_W-1:0] hold_data;
   logic        [  DOWN_W-1:0] hold_down;
   logic                       hold_last;
@@ -113,6 +122,10 @@ module hdo_comb_ingest
   assign s_axis_tready = ready_q && (!hold_valid || beat_go);
   assign hold_load     = s_axis_tvalid && s_axis_tready;
 
+  // Only ready_q and hold_valid take the asynchronous reset, which stops
+  // admission at once. The rest is reset from rst_n_ram, because most of it
+  // forms the bank read request, which must change only at clock edges.
+
   // An empty register alone would show ready during reset, so ready_q holds it
   // low until the first clock edge after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -125,10 +138,20 @@ module hdo_comb_ingest
     end
   end
 
+  // A copy of hold_valid for the bank read request, which clears at the first
+  // edge of a reset instead of at once
+  always_ff @(posedge clk) begin
+    if (!rst_n_ram) begin
+      request_valid <= 1'b0;
+    end else begin
+      request_valid <= hold_load || (hold_valid && !beat_go);
+    end
+  end
+
   // Decoded job fields and the beat's kind are worked out on entry, so the
   // admission decision in s0 starts from flops
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk) begin
+    if (!rst_n_ram) begin
       hold_last          <= 1'b0;
       hold_job           <= '0;
       hold_proc_onehot   <= '0;
@@ -217,8 +240,8 @@ module hdo_comb_ingest
   assign beat_go = hold_valid &&
       ((hold_start && start_ok) || (hold_packet && packet_ok) || (hold_outside && credit_avail));
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk) begin
+    if (!rst_n_ram) begin
       phase_q <= 1'b0;
     end else begin
       phase_q <= !phase_q;
@@ -295,8 +318,8 @@ module hdo_comb_ingest
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk) begin
+    if (!rst_n_ram) begin
       packet_open  <= 1'b0;
       packet_index <= '0;
       packet_job   <= '0;
@@ -331,8 +354,8 @@ module hdo_comb_ingest
   assign credit_up_nonzero   = (credit_q != '0) || egress_ingest_pop;
   assign credit_down_nonzero = (credit_q > CREDIT_W'(1)) || egress_ingest_pop;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk) begin
+    if (!rst_n_ram) begin
       credit_q     <= CREDIT_W'(COMB_FIFO_DEPTH);
       credit_avail <= 1'b1;
     end else if (beat_go) begin
@@ -343,5 +366,15 @@ module hdo_comb_ingest
       credit_avail <= credit_up_nonzero;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Bank read request
+  // ---------------------------------------------------------------------------
+  // The read of an admitted token, with request_valid in place of hold_valid
+  assign ingest_store_read_s0 = request_valid &&
+      ((hold_start && start_ok && start_read) || (hold_packet && packet_ok && packet_read));
+  assign ingest_store_bank_s0 = !hold_start && packet_index[0];
+  assign ingest_store_addr_s0 = hold_start ? {hold_job.proc[PROCESS_W-1:0], (INDEX_W - 1)'(0)} :
+      {packet_job.proc[PROCESS_W-1:0], packet_index[INDEX_W-1:1]};
 
 endmodule

@@ -12,6 +12,7 @@ module hdo_comb_merge
 ) (
     input logic clk,
     input logic rst_n,
+    input logic rst_n_ram,
 
     // Accepted tokens
     input logic        ingest_all_token_valid_s0,
@@ -55,18 +56,20 @@ module hdo_comb_merge
   // ---------------------------------------------------------------------------
   // Stages
   // ---------------------------------------------------------------------------
-  logic                                       valid_s1;
-  logic                                       valid_s2;
-  logic                                       valid_s3;
-  logic                                       commit_load_s3;
-  comb_token_t                                token_s1;
-  comb_token_t                                token_s2;
+  logic                                         valid_s1;
+  logic                                         valid_s2;
+  logic                                         valid_s3;
+  logic                                         write_s3;
+  logic                                         commit_load_s3;
+  comb_token_t                                  token_s1;
+  comb_token_t                                  token_s2;
   // The first and read flags are not needed past s2
   /* verilator lint_off UNUSEDSIGNAL */
-  comb_token_t                                token_s3;
+  comb_token_t                                  token_s3;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [SYMS_PER_BEAT-1:0][SUM_W-1:0] lane_sum_s2;
-  logic        [SYMS_PER_BEAT-1:0][SUM_W-1:0] lane_sum_s3;
+  logic        [SYMS_PER_BEAT-1:0][  SUM_W-1:0] lane_sum_s2;
+  logic        [SYMS_PER_BEAT-1:0][  SUM_W-1:0] lane_sum_s3;
+  logic        [   THRESHOLDS-1:0][LEVEL_W-1:0] threshold_s3;
 
   assign commit_load_s3 = valid_s3 && token_s3.end_packet;
 
@@ -84,8 +87,21 @@ module hdo_comb_merge
     end
   end
 
+  // The write request of s3 is reset from rst_n_ram, so an asynchronous
+  // reset never moves it between clock edges
+  always_ff @(posedge clk) begin
+    if (!rst_n_ram) begin
+      write_s3 <= 1'b0;
+    end else begin
+      write_s3 <= valid_s2 && token_s2.write;
+    end
+  end
+
   // Data registers load only with their stage's valid bit and are never read
-  // without it, so they go without reset
+  // without it, so they go without reset. The thresholds are copied with the
+  // token, because the table itself is cleared at once by reset and the codes
+  // go to the RAM pin flops. A table write is refused while a packet is in
+  // flight, so the copy equals the table whenever a token writes.
   always_ff @(posedge clk) begin
     if (ingest_all_token_valid_s0) begin
       token_s1 <= ingest_all_token_s0;
@@ -94,8 +110,9 @@ module hdo_comb_merge
       token_s2 <= token_s1;
     end
     if (valid_s2) begin
-      token_s3    <= token_s2;
-      lane_sum_s3 <= lane_sum_s2;
+      token_s3     <= token_s2;
+      lane_sum_s3  <= lane_sum_s2;
+      threshold_s3 <= ctrl_merge_table.threshold;
     end
     if (commit_load_s3) begin
       merge_ctrl_commit_s4.job         <= token_s3.job;
@@ -203,7 +220,7 @@ module hdo_comb_merge
       // Level: thresholds at or below the magnitude, in any order
       lane_q_s3[lane] = '0;
       for (int level = 0; level < THRESHOLDS; level++) begin
-        if (ctrl_merge_table.threshold[level] <= lane_mag_s3[lane]) begin
+        if (threshold_s3[level] <= lane_mag_s3[lane]) begin
           lane_q_s3[lane] = lane_q_s3[lane] + 1'b1;
         end
       end
@@ -214,7 +231,7 @@ module hdo_comb_merge
   // ---------------------------------------------------------------------------
   // s3: requests
   // ---------------------------------------------------------------------------
-  assign merge_store_write_s3 = valid_s3 && token_s3.write;
+  assign merge_store_write_s3 = write_s3;
   assign merge_store_bank_s3 = token_s3.index[0];
   assign merge_store_addr_s3 = {token_s3.job.proc[PROCESS_W-1:0], token_s3.index[INDEX_W-1:1]};
 

@@ -13,11 +13,10 @@ module hdo_comb_store
     input logic rst_n,
     input logic rst_n_ram,
 
-    // Read requests from admission, of which only the address fields are used
-    input logic        ingest_all_token_valid_s0,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input comb_token_t ingest_all_token_s0,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // Read requests
+    input logic                 ingest_store_read_s0,
+    input logic                 ingest_store_bank_s0,
+    input logic [ADDRESS_W-1:0] ingest_store_addr_s0,
 
     // Read data
     output logic [CODES_W-1:0] store_merge_codes_s2,
@@ -31,8 +30,6 @@ module hdo_comb_store
 );
 
   localparam int HALF_W = HALF_LANES * CODE_W;
-  localparam int PROCESS_W = comb_process_w(PROCS);
-  localparam int INDEX_W = comb_index_w(BEATS_MAX);
 
   // ---------------------------------------------------------------------------
   // Requests
@@ -42,14 +39,11 @@ module hdo_comb_store
   logic [ ADDRESS_W-1:0] read_addr_s0;
   logic [    WORD_W-1:0] write_word_s3;
 
-  assign read_addr_s0 = {
-    ingest_all_token_s0.job.proc[PROCESS_W-1:0], ingest_all_token_s0.index[INDEX_W-1:1]
-  };
+  assign read_addr_s0 = ingest_store_addr_s0;
 
   always_comb begin
     for (int bank = 0; bank < COMB_BANKS; bank++) begin
-      read_issue_s0[bank] = ingest_all_token_valid_s0 && ingest_all_token_s0.read &&
-          (ingest_all_token_s0.index[0] == bank[0]);
+      read_issue_s0[bank]  = ingest_store_read_s0 && (ingest_store_bank_s0 == bank[0]);
       write_issue_s3[bank] = merge_store_write_s3 && (merge_store_bank_s3 == bank[0]);
     end
   end
@@ -66,42 +60,50 @@ module hdo_comb_store
   // RAM pins
   // ---------------------------------------------------------------------------
   // Every flop on a RAM pin is reset from rst_n_ram, synchronously, so an
-  // asynchronous reset never moves a pin between clock edges. Reads and
-  // writes of a bank fall in opposite phases, so the address is an AND-OR of
-  // the two requests. A collision is left visible on the pins for the checker
-  // instead of being resolved by priority.
+  // asynchronous reset never moves a pin between clock edges. Their inputs
+  // come from flops that are reset the same way or hold data without reset.
+  // Reads and writes of a bank fall in opposite phases, so the address is an
+  // AND-OR of the two requests. A collision is left visible on the pins for
+  // the checker instead of being resolved by priority.
   logic [COMB_BANKS-1:0]                bank_ce;
   logic [COMB_BANKS-1:0]                bank_we;
   logic [COMB_BANKS-1:0][ADDRESS_W-1:0] bank_addr;
   logic [COMB_BANKS-1:0][   WORD_W-1:0] bank_wdata;
   logic [COMB_BANKS-1:0][   WORD_W-1:0] bank_rdata;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n_ram) begin
-      bank_ce   <= '0;
-      bank_we   <= '0;
-      bank_addr <= '0;
-    end else begin
-      for (int bank = 0; bank < COMB_BANKS; bank++) begin
-        bank_ce[bank] <= read_issue_s0[bank] || write_issue_s3[bank];
-        bank_we[bank] <= write_issue_s3[bank];
-        if (read_issue_s0[bank] || write_issue_s3[bank]) begin
-          bank_addr[bank] <= ({ADDRESS_W{read_issue_s0[bank]}} & read_addr_s0) |
-              ({ADDRESS_W{write_issue_s3[bank]}} & merge_store_addr_s3);
-        end
+  // pin flop inputs
+  logic [COMB_BANKS-1:0]                bank_ce_s0;
+  logic [COMB_BANKS-1:0]                bank_we_s0;
+  logic [COMB_BANKS-1:0][ADDRESS_W-1:0] bank_addr_s0;
+  logic [COMB_BANKS-1:0][   WORD_W-1:0] bank_wdata_s0;
+
+  always_comb begin
+    for (int bank = 0; bank < COMB_BANKS; bank++) begin
+      bank_ce_s0[bank]    = read_issue_s0[bank] || write_issue_s3[bank];
+      bank_we_s0[bank]    = write_issue_s3[bank];
+      bank_addr_s0[bank]  = bank_addr[bank];
+      bank_wdata_s0[bank] = bank_wdata[bank];
+      if (read_issue_s0[bank] || write_issue_s3[bank]) begin
+        bank_addr_s0[bank] = ({ADDRESS_W{read_issue_s0[bank]}} & read_addr_s0) |
+            ({ADDRESS_W{write_issue_s3[bank]}} & merge_store_addr_s3);
+      end
+      if (write_issue_s3[bank]) begin
+        bank_wdata_s0[bank] = write_word_s3;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n_ram) begin
+      bank_ce    <= '0;
+      bank_we    <= '0;
+      bank_addr  <= '0;
       bank_wdata <= '0;
     end else begin
-      for (int bank = 0; bank < COMB_BANKS; bank++) begin
-        if (write_issue_s3[bank]) begin
-          bank_wdata[bank] <= write_word_s3;
-        end
-      end
+      bank_ce    <= bank_ce_s0;
+      bank_we    <= bank_we_s0;
+      bank_addr  <= bank_addr_s0;
+      bank_wdata <= bank_wdata_s0;
     end
   end
 

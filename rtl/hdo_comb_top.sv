@@ -62,6 +62,11 @@ module hdo_comb_top
   logic                           ingest_all_token_valid_s0;
   comb_token_t                    ingest_all_token_s0;
 
+  // bank read request
+  logic                           ingest_store_read_s0;
+  logic                           ingest_store_bank_s0;
+  logic           [ADDRESS_W-1:0] ingest_store_addr_s0;
+
   // entry file and interlock
   comb_entry_t    [    PROCS-1:0] ctrl_ingest_entry;
   logic           [    PROCS-1:0] ctrl_ingest_busy;
@@ -100,6 +105,7 @@ module hdo_comb_top
   ) u_ingest (
       .clk                      (clk),
       .rst_n                    (rst_n_sync),
+      .rst_n_ram                (rst_n_ram),
       .s_axis_tvalid            (s_axis_tvalid),
       .s_axis_tready            (s_axis_tready),
       .s_axis_tdata             (s_axis_tdata),
@@ -109,7 +115,10 @@ module hdo_comb_top
       .ctrl_ingest_busy         (ctrl_ingest_busy),
       .egress_ingest_pop        (egress_ingest_pop),
       .ingest_all_token_valid_s0(ingest_all_token_valid_s0),
-      .ingest_all_token_s0      (ingest_all_token_s0)
+      .ingest_all_token_s0      (ingest_all_token_s0),
+      .ingest_store_read_s0     (ingest_store_read_s0),
+      .ingest_store_bank_s0     (ingest_store_bank_s0),
+      .ingest_store_addr_s0     (ingest_store_addr_s0)
   );
 
   // ---------------------------------------------------------------------------
@@ -119,17 +128,18 @@ module hdo_comb_top
       .PROCS    (PROCS),
       .BEATS_MAX(BEATS_MAX)
   ) u_store (
-      .clk                      (clk),
-      .rst_n                    (rst_n_sync),
-      .rst_n_ram                (rst_n_ram),
-      .ingest_all_token_valid_s0(ingest_all_token_valid_s0),
-      .ingest_all_token_s0      (ingest_all_token_s0),
-      .store_merge_codes_s2     (store_merge_codes_s2),
-      .store_merge_parity_ok_s2 (store_merge_parity_ok_s2),
-      .merge_store_write_s3     (merge_store_write_s3),
-      .merge_store_bank_s3      (merge_store_bank_s3),
-      .merge_store_addr_s3      (merge_store_addr_s3),
-      .merge_store_codes_s3     (merge_store_codes_s3)
+      .clk                     (clk),
+      .rst_n                   (rst_n_sync),
+      .rst_n_ram               (rst_n_ram),
+      .ingest_store_read_s0    (ingest_store_read_s0),
+      .ingest_store_bank_s0    (ingest_store_bank_s0),
+      .ingest_store_addr_s0    (ingest_store_addr_s0),
+      .store_merge_codes_s2    (store_merge_codes_s2),
+      .store_merge_parity_ok_s2(store_merge_parity_ok_s2),
+      .merge_store_write_s3    (merge_store_write_s3),
+      .merge_store_bank_s3     (merge_store_bank_s3),
+      .merge_store_addr_s3     (merge_store_addr_s3),
+      .merge_store_codes_s3    (merge_store_codes_s3)
   );
 
   // ---------------------------------------------------------------------------
@@ -141,6 +151,7 @@ module hdo_comb_top
   ) u_merge (
       .clk                       (clk),
       .rst_n                     (rst_n_sync),
+      .rst_n_ram                 (rst_n_ram),
       .ingest_all_token_valid_s0 (ingest_all_token_valid_s0),
       .ingest_all_token_s0       (ingest_all_token_s0),
       .ctrl_merge_table          (ctrl_merge_table),
@@ -167,6 +178,7 @@ module hdo_comb_top
   ) u_ctrl (
       .clk                       (clk),
       .rst_n                     (rst_n_sync),
+      .rst_n_ram                 (rst_n_ram),
       .psel                      (psel),
       .penable                   (penable),
       .pwrite                    (pwrite),

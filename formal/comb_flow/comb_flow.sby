@@ -28,7 +28,7 @@ smtbmc yices
 [script]
 read_slang --top hdo_comb_flow_formal hdo_pkg.sv hdo_comb_pkg.sv hdo_reset_sync.sv hdo_ram_sp_model.sv hdo_ram_sp.sv hdo_comb_ingest.sv hdo_comb_store.sv hdo_comb_merge.sv hdo_comb_ctrl_regs.sv hdo_comb_ctrl_entry.sv hdo_comb_ctrl.sv hdo_comb_egress.sv hdo_comb_top.sv hdo_comb_rules_chk.sv hdo_comb_flow_formal.sv
 prep -top hdo_comb_flow_formal
-rules: select -set keep */u_top.u_rules_chk.a_* */u_top.u_rules_chk.g_* */l_reset */l_apb */l_hold_* */l_open* */l_packet */l_in_flight */l_commit */l_read_stage */l_write_s4 */l_queue */g_stage* */g_slot*
+rules: select -set keep */u_top.u_rules_chk.a_* */u_top.u_rules_chk.g_* */l_reset */l_apb */l_hold_* */l_open* */l_packet */l_in_flight */l_commit */l_write_request */l_read_stage */l_write_s4 */l_queue */g_stage* */g_slot*
 rules: chformal -assert -remove t:$check @keep %d
 rules: chformal -cover -remove
 flow: chformal -cover -remove

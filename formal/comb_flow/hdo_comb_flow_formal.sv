@@ -353,6 +353,7 @@ module hdo_comb_flow_formal
 
       // Input register
       l_hold_valid : assert (u_top.u_ingest.hold_valid == u_top.u_rules_chk.held_valid);
+      l_hold_request : assert (u_top.u_ingest.request_valid == u_top.u_ingest.hold_valid);
       if (u_top.u_rules_chk.held_valid) begin
         l_hold_frame :
         assert (u_top.u_ingest.hold_down[0] == u_top.u_rules_chk.held_sof &&
@@ -421,6 +422,8 @@ module hdo_comb_flow_formal
               u_top.u_rules_chk.count[SLOT_W-1:0]);
 
       // Pipeline
+      l_write_request :
+      assert (u_top.u_merge.write_s3 == (u_top.u_merge.valid_s3 && u_top.u_merge.token_s3.write));
       l_commit :
       assert (u_top.u_merge.merge_ctrl_commit_valid_s4 == u_top.u_rules_chk.end_stages[3] &&
               (!u_top.u_rules_chk.end_stages[3] ||

@@ -8,7 +8,9 @@ module hdo_comb_ingest_chk
 #(
     parameter  int PROCS     = COMB_PROCS,
     parameter  int BEATS_MAX = COMB_BEATS_MAX,
-    localparam int INDEX_W   = comb_index_w(BEATS_MAX)
+    localparam int INDEX_W   = comb_index_w(BEATS_MAX),
+    localparam int PROCESS_W = comb_process_w(PROCS),
+    localparam int ADDRESS_W = comb_word_addr_w(PROCS, BEATS_MAX)
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,8 +26,13 @@ module hdo_comb_ingest_chk
     input logic        ingest_all_token_valid_s0,
     input comb_token_t ingest_all_token_s0,
 
+    input logic                 ingest_store_read_s0,
+    input logic                 ingest_store_bank_s0,
+    input logic [ADDRESS_W-1:0] ingest_store_addr_s0,
+
     // internal state
     input logic                                      hold_valid,
+    input logic                                      request_valid,
     input logic      [                   BEAT_W-1:0] hold_data,
     input logic      [                   DOWN_W-1:0] hold_down,
     input logic                                      hold_last,
@@ -274,6 +281,17 @@ module hdo_comb_ingest_chk
   a_packet_final :
   assert property (packet_open |-> packet_final == (NB_W'(packet_index) == packet_nb_m1));
 
+  // ---------------------------------------------------------------------------
+  // Bank read request
+  // ---------------------------------------------------------------------------
+  a_request_valid :
+  assert property (request_valid == hold_valid);
+
+  a_read_request :
+  assert property (ingest_store_read_s0 == (token_valid && token.read) &&
+      (!ingest_store_read_s0 || (ingest_store_bank_s0 == token.index[0] &&
+      ingest_store_addr_s0 == {token.job.proc[PROCESS_W-1:0], token.index[INDEX_W-1:1]})));
+
   a_packet_open :
   assert property (packet_open == open);
 
@@ -333,7 +351,11 @@ bind hdo_comb_ingest hdo_comb_ingest_chk #(
     .egress_ingest_pop        (egress_ingest_pop),
     .ingest_all_token_valid_s0(ingest_all_token_valid_s0),
     .ingest_all_token_s0      (ingest_all_token_s0),
+    .ingest_store_read_s0     (ingest_store_read_s0),
+    .ingest_store_bank_s0     (ingest_store_bank_s0),
+    .ingest_store_addr_s0     (ingest_store_addr_s0),
     .hold_valid               (hold_valid),
+    .request_valid            (request_valid),
     .hold_data                (hold_data),
     .hold_down                (hold_down),
     .hold_last                (hold_last),

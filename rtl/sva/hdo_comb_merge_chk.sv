@@ -36,7 +36,8 @@ module hdo_comb_merge_chk
     input comb_commit_t              merge_ctrl_commit_s4,
 
     // internal state
-    input logic [SYMS_PER_BEAT-1:0][SUM_W-1:0] lane_sum_s3
+    input logic [SYMS_PER_BEAT-1:0][  SUM_W-1:0] lane_sum_s3,
+    input logic [   THRESHOLDS-1:0][LEVEL_W-1:0] threshold_s3
 );
 
   localparam logic [SOFT_W-1:0] SOFT_MIN = {1'b1, {(SOFT_W - 1) {1'b0}}};
@@ -145,6 +146,11 @@ module hdo_comb_merge_chk
       merge_store_bank_s3 == token_s3.index[0] &&
       merge_store_addr_s3 == {token_s3.job.proc[PROCESS_W-1:0], token_s3.index[INDEX_W-1:1]});
 
+  // The codes of a write are taken under the table that is in force
+  a_write_table :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_store_write_s3 |->
+      threshold_s3 == ctrl_merge_table.threshold);
+
   a_write_known :
   assert property (@(posedge clk) disable iff (!rst_n) merge_store_write_s3 |-> !$isunknown(
       {merge_store_bank_s3, merge_store_addr_s3, merge_store_codes_s3}
@@ -243,5 +249,6 @@ bind hdo_comb_merge hdo_comb_merge_chk #(
     .merge_ctrl_passed_s3      (merge_ctrl_passed_s3),
     .merge_ctrl_commit_valid_s4(merge_ctrl_commit_valid_s4),
     .merge_ctrl_commit_s4      (merge_ctrl_commit_s4),
-    .lane_sum_s3               (lane_sum_s3)
+    .lane_sum_s3               (lane_sum_s3),
+    .threshold_s3              (threshold_s3)
 );

@@ -20,6 +20,11 @@ module hdo_comb_store_chk
     input logic [COMB_BANKS-1:0][   WORD_W-1:0] bank_wdata,
     input logic [COMB_BANKS-1:0][   WORD_W-1:0] bank_rdata,
 
+    input logic [COMB_BANKS-1:0]                bank_ce_s0,
+    input logic [COMB_BANKS-1:0]                bank_we_s0,
+    input logic [COMB_BANKS-1:0][ADDRESS_W-1:0] bank_addr_s0,
+    input logic [COMB_BANKS-1:0][   WORD_W-1:0] bank_wdata_s0,
+
     input logic [CODES_W-1:0] store_merge_codes_s2,
     input logic [ HALVES-1:0] store_merge_parity_ok_s2
 );
@@ -63,6 +68,20 @@ module hdo_comb_store_chk
     ) == '1);
 
     // -------------------------------------------------------------------------
+    // Pin flop inputs
+    // -------------------------------------------------------------------------
+    // Until the RAM reset reaches the pin flops, their inputs must also move
+    // only at clock edges, or an asynchronous reset can tear the access that
+    // the next edge takes.
+    hdo_ram_pin_chk #(
+        .PINS_W(2 + ADDRESS_W + WORD_W)
+    ) u_pins_s0_chk (
+        .clk   (clk),
+        .enable(rst_n_ram),
+        .pins  ({bank_ce_s0[bank], bank_we_s0[bank], bank_addr_s0[bank], bank_wdata_s0[bank]})
+    );
+
+    // -------------------------------------------------------------------------
     // Requests
     // -------------------------------------------------------------------------
     a_read_write_apart :
@@ -100,6 +119,10 @@ bind hdo_comb_store hdo_comb_store_chk #(
     .bank_addr               (bank_addr),
     .bank_wdata              (bank_wdata),
     .bank_rdata              (bank_rdata),
+    .bank_ce_s0              (bank_ce_s0),
+    .bank_we_s0              (bank_we_s0),
+    .bank_addr_s0            (bank_addr_s0),
+    .bank_wdata_s0           (bank_wdata_s0),
     .store_merge_codes_s2    (store_merge_codes_s2),
     .store_merge_parity_ok_s2(store_merge_parity_ok_s2)
 );

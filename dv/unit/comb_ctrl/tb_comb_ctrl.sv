@@ -132,6 +132,7 @@ module tb_comb_ctrl;
   hdo_comb_ctrl dut (
       .clk                       (clk),
       .rst_n                     (rst_n),
+      .rst_n_ram                 (rst_n),
       .psel                      (psel),
       .penable                   (penable),
       .pwrite                    (pwrite),

@@ -24,7 +24,9 @@ module tb_comb_ingest;
   // Clock, reset and watchdog
   // ---------------------------------------------------------------------------
   logic   clk;
+  logic   rst_n_in;
   logic   rst_n;
+  logic   rst_n_ram;
   longint cycle;
   int     errors;
   int     seed;
@@ -56,10 +58,23 @@ module tb_comb_ingest;
   logic                           egress_ingest_pop;
   logic                           ingest_all_token_valid_s0;
   comb_token_t                    ingest_all_token_s0;
+  logic                           ingest_store_read_s0;
+  logic                           ingest_store_bank_s0;
+  logic        [ WORD_ADDR_W-1:0] ingest_store_addr_s0;
+
+  // The unit sees the resets of the top: rst_n and rst_n_ram rise together,
+  // two cycles after rst_n_in
+  hdo_reset_sync u_reset_sync (
+      .clk       (clk),
+      .rst_n     (rst_n_in),
+      .rst_n_sync(rst_n),
+      .rst_n_ram (rst_n_ram)
+  );
 
   hdo_comb_ingest dut (
       .clk                      (clk),
       .rst_n                    (rst_n),
+      .rst_n_ram                (rst_n_ram),
       .s_axis_tvalid            (s_axis_tvalid),
       .s_axis_tready            (s_axis_tready),
       .s_axis_tdata             (s_axis_tdata),
@@ -69,7 +84,10 @@ module tb_comb_ingest;
       .ctrl_ingest_busy         (ctrl_ingest_busy),
       .egress_ingest_pop        (egress_ingest_pop),
       .ingest_all_token_valid_s0(ingest_all_token_valid_s0),
-      .ingest_all_token_s0      (ingest_all_token_s0)
+      .ingest_all_token_s0      (ingest_all_token_s0),
+      .ingest_store_read_s0     (ingest_store_read_s0),
+      .ingest_store_bank_s0     (ingest_store_bank_s0),
+      .ingest_store_addr_s0     (ingest_store_addr_s0)
   );
 
   // ---------------------------------------------------------------------------
@@ -230,6 +248,28 @@ module tb_comb_ingest;
     end
   endfunction
 
+  // The bank read request goes with an admitted token that reads, at the
+  // token's bank and word
+  function automatic void check_read_request(input bit read);
+    logic [WORD_ADDR_W-1:0] word;
+    word = {
+      expected.job.proc[comb_process_w(COMB_PROCS)-1:0],
+      expected.index[comb_index_w(COMB_BEATS_MAX)-1:1]
+    };
+    if (ingest_store_read_s0 !== read) begin
+      fail($sformatf("bank read request %b, expected %b", ingest_store_read_s0, read));
+    end else if (read && {ingest_store_bank_s0, ingest_store_addr_s0} !== {expected.index[0], word})
+    begin
+      fail($sformatf(
+           "bank read of %b %h, expected %b %h",
+           ingest_store_bank_s0,
+           ingest_store_addr_s0,
+           expected.index[0],
+           word
+           ));
+    end
+  endfunction
+
   function automatic void check_fields();
     comb_token_t got;
     got = ingest_all_token_s0;
@@ -296,8 +336,10 @@ module tb_comb_ingest;
       // admission
       if (held.size() == 0) begin
         if (ingest_all_token_valid_s0) fail("token with no beat held");
+        check_read_request(1'b0);
       end else begin
         expect_token();
+        check_read_request(allowed && !close && expected.read);
         if (ingest_all_token_valid_s0 !== allowed) begin
           fail($sformatf(
                "token valid %b, expected %b (close %b)", ingest_all_token_valid_s0, allowed, close
@@ -496,7 +538,7 @@ module tb_comb_ingest;
     longint    odd_span;
     int        same_process_wait;
     comb_job_t job;
-    rst_n              = 1'b0;
+    rst_n_in           = 1'b0;
     errors             = 0;
     seed               = 1;
     tokens             = 0;
@@ -521,7 +563,7 @@ module tb_comb_ingest;
     for (int proc = 0; proc < COMB_PROCS; proc++) process_nb_m1[proc] = NB_W'($urandom_range(31));
     model_reset();
     repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    rst_n_in = 1'b1;
 
     // rate with the output always ready
     rate_run(4, even_span);
@@ -565,10 +607,10 @@ module tb_comb_ingest;
     for (int trial = 0; trial < RESET_TRIALS; trial++) begin
       repeat (3) queue_frame(FRAME_GOOD, random_job(2));
       repeat ($urandom_range(40, 1)) @(negedge clk);
-      rst_n = 1'b0;
+      rst_n_in = 1'b0;
       model_reset();
       repeat ($urandom_range(3, 2)) @(negedge clk);
-      rst_n = 1'b1;
+      rst_n_in = 1'b1;
       wait_drained();
     end
 
