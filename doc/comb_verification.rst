@@ -153,15 +153,16 @@ decoder behind the buffer. CW and CR access the buffer's registers, and S
 waits for the results so far. The decoder's scoreboard scores its results
 against ``expect.txt``. The buffer's output beats are not compared one by one.
 
-``tb_comb_ingest`` checks each token of ``hdo_comb_ingest`` against an
-admission model. It measures the even and odd rate and a same-process
-stream, then sends each frame kind, 2,500 random frames and 20 resets in
-mid-traffic, each followed by beats from its first cycle. ``tb_comb_ctrl``
-compares ``hdo_comb_ctrl`` with a cycle model at each edge, through table
-writes in a commit cycle and an admission cycle, each release meeting,
-clearing writes against events at offsets −2 to 1, counter saturation, random
-traffic and a reset in it followed by an ID read. Both fail unless each
-listed case was reached.
+``tb_comb_ingest`` checks each token of ``hdo_comb_ingest`` and its bank read
+request against an admission model, with the unit's resets taken from the
+reset synchronizer as in the block. It measures the even and odd rate and a
+same-process stream, then sends each frame kind, 2,500 random frames and 20
+resets in mid-traffic, each followed by beats from its first cycle.
+``tb_comb_ctrl`` compares ``hdo_comb_ctrl`` with a cycle model at each edge,
+through table writes in a commit cycle and an admission cycle, each release
+meeting, clearing writes against events at offsets −2 to 1, counter
+saturation, random traffic and a reset in it followed by an ID read. Both fail
+unless each listed case was reached.
 
 2 Reference model
 =================
@@ -239,6 +240,7 @@ release             102     Releases with and without a packet, 20/20
 release_sweep_one   sweep   Section 1.6, one process, 46 releases
 release_sweep_all   sweep   Section 1.6, ALL, 30 releases
 reset               93      Resets, accesses and beats after them, 10/60
+reset_write_bank    275     Reset after each edge of a write-back, 0/30
 phase               448     Odd-NB COMBINE streams with input gaps
 phase_rate_even     636     Even-NB COMBINE packets, distinct processes
 phase_rate_odd      564     Odd-NB COMBINE packets, distinct processes
@@ -307,10 +309,13 @@ table.
 Checker               Holds
 ====================  =======================================================
 hdo_comb_ingest_chk   Input register, admission, bank phase, credits,
-                      interlock, entry decision, close tokens
-hdo_comb_store_chk    Bank pins, enables on request only, parity, read data
+                      interlock, entry decision, close tokens, read request
+hdo_comb_store_chk    Bank pins, enables on request only, parity, read data,
+                      pin flop inputs move only at clock edges until the RAM
+                      reset reaches the pins
 hdo_comb_merge_chk    Reads and writes by operation, stage timing, lane
-                      format, sum range, PASS data, table stable in use
+                      format, sum range, PASS data, table stable in use,
+                      thresholds of each write
 hdo_comb_ctrl_chk     APB protocol, ``irq`` rule, commit queue, busy bits,
                       entry changes, counters, parity log
 hdo_comb_egress_chk   FIFO bounds, TVALID rules, payload held and known

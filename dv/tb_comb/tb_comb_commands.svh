@@ -58,7 +58,10 @@
     comb_beat_t beats[$];
     foreach (test_case.commands[i]) begin
       command = test_case.commands[i];
-      if (command.kind != CMD_FRAME) wait_taken();
+
+      // An XE starts once the beats ahead of it are queued, because its reset
+      // point can come before they are all taken
+      if (command.kind != CMD_FRAME && !test_case.at_edge(command)) wait_taken();
       case (command.kind)
         CMD_FRAME: begin
           test_case.run_beats(command, beats);

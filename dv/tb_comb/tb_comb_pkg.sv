@@ -210,17 +210,40 @@ package tb_comb_pkg;
     return {12'h0, entry.copies, 3'h0, entry.nb_m1, 7'h0, 1'b1};
   endfunction
 
+  // A word that the traffic ahead of an XE line may write
+  typedef struct {
+    int unsigned       bank;
+    int unsigned       word;
+    logic [WORD_W-1:0] value;
+  } tb_ram_write_t;
+
   // ---------------------------------------------------------------------------
   // Case reader
   // ---------------------------------------------------------------------------
-  // Numbers are hexadecimal except the cycles of D and X and the bit of F.
-  // Consecutive B lines form one CMD_FRAME command, T is CMD_SINK with the
-  // mode in data, D is CMD_WAIT and X is CMD_RESET. The classes are named for
-  // their job rather than for the file.
+  // Numbers are hexadecimal except the cycles of D and X, the bit of F, the
+  // bank of F and M and the fields of XE. Consecutive B lines form one
+  // CMD_FRAME command, T is CMD_SINK with the mode in data, D is CMD_WAIT, and
+  // X and XE are CMD_RESET. The M lines ahead of an XE line are not commands
+  // but belong to its reset point. The classes are named for their job rather
+  // than for the file.
   /* verilator lint_off DECLFILENAME */
+
+  // Reset a quarter cycle after edge offset from the admission of packet
+  // (SOF beats counted from the last reset), with the writes listed ahead of it
+  class tb_reset_point;
+    // Set by the reader and read by the testbench, which the lint does not
+    // follow into classes
+    /* verilator lint_off UNUSEDSIGNAL */
+    int unsigned   packet;
+    int unsigned   offset;
+    /* verilator lint_on UNUSEDSIGNAL */
+    tb_ram_write_t writes [$];
+  endclass
+
   class tb_comb_case extends tb_case;
-    comb_beat_t stream [$];
-    comb_out_t  outputs[$];
+    comb_beat_t    stream            [$];
+    comb_out_t     outputs           [$];
+    tb_reset_point reset_points[int];
 
     function new(input string path);
       super.new(path);
@@ -240,17 +263,21 @@ package tb_comb_pkg;
     endfunction
 
     function bit read_stim();
-      int                 fd;
-      int                 line;
-      string              text;
-      string              field     [$];
-      string              keyword;
-      logic        [63:0] value     [4];
-      int unsigned        number;
-      int unsigned        bit_index;
-      bit                 good;
-      command_t           command;
-      comb_beat_t         beat;
+      int                   fd;
+      int                   line;
+      string                text;
+      string                field     [$];
+      string                keyword;
+      logic          [63:0] value     [4];
+      int unsigned          number;
+      int unsigned          bit_index;
+      int unsigned          packet;
+      int unsigned          offset;
+      bit                   good;
+      command_t             command;
+      comb_beat_t           beat;
+      tb_ram_write_t        listed    [$];
+      tb_reset_point        point;
 
       fd = open_file("stim.txt");
       if (fd == 0) return 0;
@@ -273,6 +300,20 @@ package tb_comb_pkg;
                 (keyword == "D" || number >= 2);
             command.kind = keyword == "D" ? CMD_WAIT : CMD_RESET;
             command.count = number;
+          end
+          // Three cycles at least, so that the synchronized RAM reset has
+          // stopped every write before the banks are compared
+          "XE": begin
+            good = field.size() == 4 && parse_decimal(field[1], 1_000_000, packet) &&
+                parse_decimal(field[2], 1_000_000, offset) &&
+                parse_decimal(field[3], 1_000_000, number) && number >= 3;
+            command.kind = CMD_RESET;
+            command.count = number;
+          end
+          "M": begin
+            good = field.size() == 4 && parse_decimal(field[1], 1, number) &&
+                parse_hex(field[2], value[0]) && value[0] < 64'(BANK_WORDS) &&
+                parse_hex(field[3], value[1]) && value[1] < (64'd1 << WORD_W);
           end
           "W", "WE", "WS": begin
             good = field.size() == (keyword == "WS" ? 4 : 3) && parse_fields(field, value) &&
@@ -309,6 +350,25 @@ package tb_comb_pkg;
           void'(set_error("stim.txt", line, text));
           break;
         end
+
+        // Writes listed for the next XE
+        if (keyword == "M") begin
+          listed.push_back('{bank: number, word: 32'(value[0]), value: value[1][WORD_W-1:0]});
+          continue;
+        end
+        if (listed.size() != 0 && keyword != "XE") begin
+          error = $sformatf("stim.txt line %0d: M lines must come right before their XE", line);
+          break;
+        end
+        if (keyword == "XE") begin
+          point        = new();
+          point.packet = packet;
+          point.offset = offset;
+          point.writes = listed;
+          listed.delete();
+          reset_points[line] = point;
+        end
+
         if (keyword inside {"W", "WE", "WS", "R", "RE"}) begin
           command.addr = value[0][APB_ADDR_W-1:0];
           if (keyword != "RE") command.data = value[1][APB_DATA_W-1:0];
@@ -325,7 +385,12 @@ package tb_comb_pkg;
         end
       end
       $fclose(fd);
+      if (error == "" && listed.size() != 0) error = "stim.txt ends with M lines and no XE";
       return error == "";
+    endfunction
+
+    function bit at_edge(input command_t command);
+      return command.kind == CMD_RESET && reset_points.exists(command.line);
     endfunction
 
     // The beats of a CMD_FRAME command

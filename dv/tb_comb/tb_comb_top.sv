@@ -21,6 +21,9 @@ module tb_comb_top;
   localparam int OtherFirst = 3;
   localparam int OtherLast = 10;
 
+  // Acceptance of a packet beat to the write of its codes
+  localparam int WriteDistance = 3;
+
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
@@ -51,6 +54,14 @@ module tb_comb_top;
   // The last RELEASE access
   longint                        release_cycle = -1;
   logic           [Meetings-1:0] release_meet = '0;
+
+  // The last beats accepted that write a bank
+  typedef struct {
+    longint accepted;
+    int     bank;
+  } tb_write_beat_t;
+
+  tb_write_beat_t write_beats[$];
 
   initial begin
     tracker = new();
@@ -129,6 +140,11 @@ module tb_comb_top;
     if (entry.packet >= 0) begin
       packet = tracker.packets[entry.packet];
       if (entry.index == 0) admit(entry.packet);
+
+      if (packet.job.op inside {OP_STORE, OP_COMBINE}) begin
+        write_beats.push_back('{accepted: cycle, bank: entry.index % COMB_BANKS});
+        if (write_beats.size() > WriteDistance + 1) void'(write_beats.pop_front());
+      end
 
       // A memory beat that waited one cycle with credits to spare, other than
       // a SOF that the interlock may hold
@@ -247,31 +263,191 @@ module tb_comb_top;
   endtask
 
   // Beats that have not left m_axis when rst_n falls are dropped up to the
-  // matching X of expect.txt. The next command starts in the first cycle after.
-  task automatic apply_reset(input command_t command);
+  // matching X of expect.txt, and the traffic in flight is forgotten
+  function automatic int cut_traffic(input command_t command);
     int dropped;
-    @(negedge clk);
-    rst_n   = 1'b0;
     dropped = scoreboard.drop_to_reset();
     if (dropped < 0)
-      fail($sformatf("stim.txt line %0d: X without its X in expect.txt", command.line));
-    else
+      fail($sformatf("stim.txt line %0d: reset without its X in expect.txt", command.line));
+    tracker.clear();
+    outgoing.delete();
+    write_beats.delete();
+    u_source.flush();
+    rate_previous = -1;
+    if (window_open) window++;
+    window_open = 0;
+    return dropped;
+  endfunction
+
+  // The next command starts in the first cycle after
+  task automatic apply_reset(input command_t command);
+    int dropped;
+    if (test_case.at_edge(command)) begin
+      reset_at_edge(command, test_case.reset_points[command.line]);
+      return;
+    end
+    @(negedge clk);
+    rst_n   = 1'b0;
+    dropped = cut_traffic(command);
+    if (dropped >= 0)
       $display(
           "reset at cycle %0d for %0d cycles, %0d expected beats dropped",
           cycle,
           command.count,
           dropped
       );
-    tracker.clear();
-    outgoing.delete();
-    u_source.flush();
-    rate_previous = -1;
-    if (window_open) window++;
-    window_open = 0;
     repeat (command.count) @(negedge clk);
     rst_n  = 1'b1;
     prompt = 1;
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Resets at an edge
+  // ---------------------------------------------------------------------------
+  logic        [WORD_W-1:0] banks_before        [COMB_BANKS] [     BANK_WORDS];
+  bit                       write_age_met       [COMB_BANKS] [WriteDistance+1];
+  int unsigned              reset_writes        [COMB_BANKS];
+  bit                       counting_writes = 0;
+  int unsigned              edge_resets = 0;
+  int unsigned              words_changed = 0;
+
+  function automatic bit bank_write_pins(input int unsigned bank);
+    if (bank == 0)
+      return u_dut.u_store.g_bank[0].u_ram.ce === 1'b1 && u_dut.u_store.g_bank[0].u_ram.we === 1'b1;
+    return u_dut.u_store.g_bank[1].u_ram.ce === 1'b1 && u_dut.u_store.g_bank[1].u_ram.we === 1'b1;
+  endfunction
+
+  // Bank writes that the RAMs take at edges in reset
+  always @(posedge clk) begin
+    if (counting_writes && !rst_n) begin
+      for (int bank = 0; bank < COMB_BANKS; bank++) begin
+        reset_writes[bank] += int'(bank_write_pins(bank));
+      end
+    end
+  end
+
+  // Words that differ from the start of the command must hold a listed write
+  function automatic int unsigned check_banks(input command_t command, input tb_reset_point point);
+    logic        [WORD_W-1:0] word;
+    bit                       listed;
+    int unsigned              changed;
+    int unsigned              wrong;
+    changed = 0;
+    wrong   = 0;
+    for (int bank = 0; bank < COMB_BANKS; bank++) begin
+      for (int address = 0; address < BANK_WORDS; address++) begin
+        word = bank_word(bank, WORD_ADDR_W'(address));
+        if (word === banks_before[bank][address]) continue;
+        listed = 0;
+        foreach (point.writes[i]) begin
+          listed |= point.writes[i].bank == bank && point.writes[i].word == address
+              && point.writes[i].value === word;
+        end
+        if (listed) begin
+          changed++;
+          continue;
+        end
+        wrong++;
+        $display("  bank %0d word %02h: %09h before the reset, %09h after it", bank, address,
+                 banks_before[bank][address], word);
+        if (wrong == 1)
+          fail($sformatf(
+               "stim.txt line %0d: bank %0d word %02h changed across the reset to a value that no listed write gives",
+               command.line,
+               bank,
+               address
+               ));
+      end
+    end
+    return changed;
+  endfunction
+
+  // rst_n falls a quarter cycle after the edge, so that the asynchronous reset
+  // meets the pipeline between edges, and rises at a falling edge a quarter
+  // cycle more than the command's cycles later. The banks are compared with
+  // their contents at the start of the command, so the traffic ahead of the
+  // swept packets must have finished its writes by then.
+  task automatic reset_at_edge(input command_t command, input tb_reset_point point);
+    longint            admitted;
+    longint            reached;
+    longint            reset_edge;
+    longint            age;
+    int                dropped;
+    int unsigned       changed;
+    string             pipeline;
+    logic        [1:0] pins;
+
+    for (int bank = 0; bank < COMB_BANKS; bank++) begin
+      for (int address = 0; address < BANK_WORDS; address++) begin
+        banks_before[bank][address] = bank_word(bank, WORD_ADDR_W'(address));
+      end
+    end
+
+    // The edge, counted from the packet's admission
+    waiting = 1;
+    forever begin
+      @(posedge clk);
+      #(HalfPeriod / 2);
+      if (failure_count != 0) return;
+      if (tracker.packets.size() <= int'(point.packet)) continue;
+      admitted = tracker.packets[point.packet].admitted;
+      if (admitted < 0) continue;
+      reached = cycle - 1 - admitted;
+      if (reached < longint'(point.offset)) continue;
+      if (reached == longint'(point.offset)) break;
+      fail($sformatf(
+           "stim.txt line %0d: edge %0d after the admission of packet %0d had passed when XE started",
+           command.line,
+           point.offset,
+           point.packet
+           ));
+      return;
+    end
+    waiting    = 0;
+
+    // Pending writes and pins at the moment of reset
+    rst_n      = 1'b0;
+    reset_edge = cycle - 1;
+    pipeline   = "";
+    foreach (write_beats[i]) begin
+      age = reset_edge - write_beats[i].accepted;
+      if (age > longint'(WriteDistance)) continue;
+      write_age_met[write_beats[i].bank][int'(age)] = 1;
+      pipeline = {pipeline, $sformatf(" %0d:%0d", write_beats[i].bank, age)};
+    end
+    pins            = {bank_write_pins(1), bank_write_pins(0)};
+    reset_writes    = '{default: 0};
+    counting_writes = 1;
+    dropped         = cut_traffic(command);
+
+    repeat (command.count + 1) @(negedge clk);
+    counting_writes = 0;
+    changed = check_banks(command, point);
+    $display(
+        "reset after edge %0d of packet %0d at cycle %0d: %0d beats dropped, pending writes (bank:age)%s, write pins %b, RAM writes in reset %0d and %0d, %0d of %0d listed words changed",
+        point.offset, point.packet, reset_edge, dropped, pipeline == "" ? " none" : pipeline, pins,
+        reset_writes[0], reset_writes[1], changed, point.writes.size());
+    edge_resets++;
+    words_changed += changed;
+    rst_n  = 1'b1;
+    prompt = 1;
+  endtask
+
+  // Every bank must have met a reset with a write at each distance from it
+  function automatic void report_edge_resets();
+    if (edge_resets == 0) return;
+    $display("edge resets: %0d, %0d listed words changed across them", edge_resets, words_changed);
+    if (failure_count != 0) return;
+    for (int bank = 0; bank < COMB_BANKS; bank++) begin
+      for (int age = 0; age <= WriteDistance; age++) begin
+        if (!write_age_met[bank][age])
+          fail(
+              $sformatf(
+              "no edge reset met a bank %0d write of a beat accepted %0d edges before it", bank, age
+              ));
+      end
+    end
+  endfunction
 
   `include "tb_comb_commands.svh"
 
@@ -281,6 +457,7 @@ module tb_comb_top;
   function automatic void finish_case();
     ending = 1;
     report_measurements();
+    report_edge_resets();
     if (failure_count == 0) begin
       $display("CASE %s PASS", test_case.name);
       $finish;

@@ -204,12 +204,14 @@ class Block:
         self.frame_beat = None
         self.packet = None
         self.settled = True
+        self.writes = []
 
     # -------------------------------------------------------------------------
     # Testbench commands
     # -------------------------------------------------------------------------
     def sync(self):
         self.settled = True
+        self.writes = []
 
     def assert_reset(self):
         self.output.append(RESET_MARK)
@@ -418,8 +420,10 @@ class Block:
 
     def write_stored(self, proc, index, total):
         bank, address = memory_location(proc, index)
-        self.banks[bank][address] = int(values.pack_word(values.compress(total, self.thresholds)))
+        word = int(values.pack_word(values.compress(total, self.thresholds)))
+        self.banks[bank][address] = word
         self.fresh[bank][address] = True
+        self.writes.append((bank, address, word))
 
     # -------------------------------------------------------------------------
     # Commit
@@ -459,19 +463,38 @@ def replay(stim_lines, block=None):
     The model's expect lines then give expect.txt.
     """
     block = Block() if block is None else block
+    listed = []
     for number, text in enumerate(stim_lines, 1):
         fields = text.split()
         if not fields or fields[0].startswith("#"):
             continue
         try:
-            run_line(block, fields)
+            run_line(block, fields, listed)
         except CaseError as error:
             raise CaseError(f"stim line {number}: {text.strip()}: {error}") from None
+    if listed:
+        raise CaseError("M lines at the end without their XE")
     return block
 
 
-def run_line(block, fields):
+def run_line(block, fields, listed):
+    """Run one stim line. listed holds the M lines that wait for their XE."""
     command = fields[0]
+    if command == "M":
+        write = (int(fields[1], 10), int(fields[2], 16), int(fields[3], 16))
+        if write not in block.writes:
+            raise CaseError("no such write by the model since the last sync point")
+        listed.append(write)
+        return
+    if command == "XE":
+        # the listed words must be every write since the last sync point
+        if sorted(listed) != sorted(block.writes):
+            raise CaseError(f"M lines list {len(listed)} writes, the model made {len(block.writes)}")
+        listed.clear()
+        block.assert_reset()
+        return
+    if listed:
+        raise CaseError("M lines must come right before their XE")
     numbers = [int(field, 16) for field in fields[1:]]
     if command == "B":
         tuser, tdata, tlast = numbers

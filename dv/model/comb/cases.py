@@ -58,6 +58,7 @@ class Case:
         self.lines = []
         self.plusargs = list(plusargs)
         self.packets = 0
+        self.since_reset = 0
 
     # APB lines as the ORBGRAND cases write them
     comment = GrandCase.comment
@@ -88,6 +89,20 @@ class Case:
     def reset(self, cycles=2):
         self.block.assert_reset()
         self.lines.append(f"X {cycles:d}")
+        self.since_reset = 0
+
+    def reset_at_edge(self, packet, edge, cycles=3):
+        """Reset a quarter cycle after an edge counted from a packet's admission.
+
+        packet counts SOF beats from the last reset. The M lines ahead of the
+        XE line give every write since the last sync point, so the words that
+        may change across the reset.
+        """
+        for bank, word, value in self.block.writes:
+            self.lines.append(f"M {bank:d} {word:02x} {value:09x}")
+        self.block.assert_reset()
+        self.lines.append(f"XE {packet:d} {edge:d} {cycles:d}")
+        self.since_reset = 0
 
     def irq_level(self):
         # the case format has no command that checks irq
@@ -154,6 +169,7 @@ class Case:
             tuser = blk.make_tuser(job, self.down_word()) if index == 0 else self.follow_tuser()
             self.beat(tuser, self.lane_bytes(lanes[index]), last and index == count - 1)
         self.packets += 1
+        self.since_reset += 1
         return lanes
 
     def follow(self, count, last=True, lanes=None):
@@ -883,6 +899,63 @@ def reset():
     return finish(case)
 
 
+# Swept packet, its NB and the NB of the COMBINE behind it
+RESET_SWEEPS = ((STORE, 4, 4), (COMBINE, 3, 3))
+
+
+def random_table(rng):
+    thresholds = np.sort(rng.choice(np.arange(1, 100), size=7, replace=False))
+    levels = np.sort(rng.choice(np.arange(0, 128), size=8, replace=False))
+    return [int(value) for value in thresholds], [int(value) for value in levels]
+
+
+def after_reset(case, point, proc, nb):
+    """An access in the first cycle after reset, then everything that reset sets."""
+    if point % 2:
+        case.send(proc, FINAL, nb)
+    else:
+        case.read(blk.ID)
+        case.read(blk.STATUS)
+    case.hold_ready(False)
+    case.registers()
+
+
+def reset_write_bank():
+    case = Case("reset_write_bank", "reset a quarter cycle after each edge of a write-back while the other bank "
+                "is read, with the banks compared across it", seed=141, plusargs=("+src_gap=0", "+sink_stall=30"))
+    rng = case.rng
+    point = 0
+    proc = 1
+    for op, nb, behind_nb in RESET_SWEEPS:
+        # every edge from the admission of the swept packet to past its commit
+        for edge in range(nb + 6):
+            swept, behind = (int(value) for value in rng.choice(np.arange(1, PROCS), size=2, replace=False))
+            after_reset(case, point, proc, nb)
+            case.write_table(*random_table(rng))
+            case.write(blk.IRQ_ENABLE, 0xF)
+            if op == COMBINE:
+                case.send(swept, STORE, nb)
+            case.send(behind, STORE, behind_nb)
+            case.sync()
+            case.delay(6)
+
+            case.comment(f"{'STORE' if op == STORE else 'COMBINE'} on process {swept}, reset after edge {edge}")
+            case.hold_ready(True)
+            packet = case.since_reset
+            case.send(swept, op, nb, shift=int(rng.integers(0, 4)))
+            case.send(behind, COMBINE, behind_nb, shift=int(rng.integers(0, 4)))
+            case.reset_at_edge(packet, edge)
+            point += 1
+            proc = swept
+
+    case.comment("after the last reset, the swept process stores and combines again")
+    after_reset(case, point, proc, RESET_SWEEPS[-1][1])
+    case.send(proc, STORE, 4)
+    case.send(proc, COMBINE, 4, shift=1)
+    case.send(proc, FINAL, 4, shift=2)
+    return finish(case)
+
+
 # -----------------------------------------------------------------------------
 # Random traffic
 # -----------------------------------------------------------------------------
@@ -1047,6 +1120,7 @@ CASES = {
     "faults": faults,
     "registers": registers,
     "reset": reset,
+    "reset_write_bank": reset_write_bank,
     "exact_0": lambda: exactness(0, 1301),
     "exact_1": lambda: exactness(1, 1302),
     "exact_2": lambda: exactness(2, 1303),

@@ -617,6 +617,26 @@ def test_replay_checks_apb_lines():
         blk.replay(["W 00c 00000000"])
 
 
+def test_replay_of_a_reset_at_an_edge_checks_its_listed_writes():
+    sof = blk.make_tuser(blk.Job(2, blk.STORE, 0, 2), DOWN)
+    stim = ["S", f"B {sof:09x} {lane_bytes([3] * 8):016x} 0", f"B {DOWN << 1:09x} {lane_bytes([-9] * 8):016x} 1"]
+    model = blk.replay(stim)
+    assert [(bank, word) for bank, word, _ in model.writes] == [(0, 0x20), (1, 0x20)]
+    words = [value for _, _, value in model.writes]
+    listed = [f"M {bank:d} {word:02x} {value:09x}" for bank, word, value in model.writes]
+
+    # the words survive the reset, and nothing else does
+    model = blk.replay(stim + listed + ["XE 0 2 3", "R 040 00000000 ffffffff", "R 088 00000000 ffffffff"])
+    assert model.expect_lines()[-1] == "X"
+    assert [model.banks[0][0x20], model.banks[1][0x20]] == words
+
+    wrong = listed[1].split()
+    wrong[3] = f"{int(wrong[3], 16) ^ 1:09x}"
+    for lines in (listed[:1] + ["XE 0 2 3"], [listed[0], " ".join(wrong), "XE 0 2 3"], listed + ["S"], listed):
+        with pytest.raises(blk.CaseError):
+            blk.replay(stim + lines)
+
+
 def generated_folders():
     root = Path(__file__).resolve().parents[2] / "tests" / "cases" / "comb"
     for stim in sorted(root.glob("*/stim.txt")):
