@@ -44,6 +44,11 @@ D n                    Wait n cycles
 T 1, T 0               Hold ``m_axis_tready`` high, or return to random stalls
 F bank word bit        Invert one bit of a word of a RAM model
 X n                    Assert ``rst_n`` for n cycles, at least 2
+XE packet edge n       Assert ``rst_n`` for n cycles (at least 3) a quarter
+                       cycle after the given rising edge, counted from the
+                       admission of the given packet since the last reset
+M bank word value      One bank write that the traffic ahead of the next XE
+                       may perform
 =====================  =======================================================
 
 ``expect.txt`` holds ``O tuser tdata tlast`` for every output beat and ``X``
@@ -143,6 +148,13 @@ right after beats therefore resets the block while those beats are in its
 pipeline and output FIFO, under the case's output stalls. In ``reset`` the two
 resets in traffic drop 9 and 8 expected beats that had not left the block.
 
+XE asserts ``rst_n`` a quarter cycle after a rising edge instead, so the
+asynchronous reset lands between edges while a packet's write-back is in the
+pipeline. The testbench copies both banks of the RAM models when XE starts,
+and once the RAM reset holds, every word that changed must equal one of the
+M lines ahead of it. The model checks that the M lines are exactly its bank
+writes since the last sync point.
+
 1.8 Chain and unit testbenches
 ------------------------------
 
@@ -211,7 +223,7 @@ files passed 129 tests in 17 s.
 3.1 Generation
 --------------
 
-``make cases`` runs ``python3 -m dv.model.comb.cases``, which writes the 18
+``make cases`` runs ``python3 -m dv.model.comb.cases``, which writes the 19
 generated folders from fixed seeds, then ``dv.model.comb.system`` and
 ``dv.model.comb.loss``. Each generated file says that it is generated, and
 the generator replays the written stim on a fresh model before it keeps a
@@ -221,7 +233,7 @@ only an ID read, a STATUS read and a sync point.
 3.2 Case list
 -------------
 
-The 20 folders are listed in the following table. A pair such as 20/20 gives
+The 21 folders are listed in the following table. A pair such as 20/20 gives
 source gaps and sink stalls in percent. The others run without either.
 
 ==================  ======  ================================================
@@ -492,7 +504,7 @@ their single Liberty corner.
 9.1 Runs
 --------
 
-``make test`` with SEED = 1 passed the 20 folders of section 3.2 and both
+``make test`` with SEED = 1 passed the 21 folders of section 3.2 and both
 system cases. The unit testbenches, run alone with the simulator command of
 ``make test``, and the model tests of section 2.3 passed as well. The figures
 that ``make test`` measured are given in the following table. The figures of
@@ -523,6 +535,12 @@ Release meetings                All four hit                All four
 9.3 Known weaknesses
 --------------------
 
+* reset_write_bank asserts reset a quarter cycle after an edge only, over two
+  traffic shapes with no stalls, and holds it for at least 3 cycles, so the
+  2-cycle minimum is exercised by X only. In a simulation without delays a
+  flop never captures a moving input, so the bank check cannot see a torn
+  write, and the RAM pin checker on the pin flops' inputs is the check of
+  the reset rule.
 * A beat that was in the block when a reset asserted is dropped from the
   expectation without a check, because the specification does not say which
   of them leave before the reset.
