@@ -246,13 +246,25 @@ The target is 200 + H, which leaves room for an older result ahead in the FIFO.
 =======
 
 Every unit takes the reset of hdo_grand_top through its synchronizer,
-asserted asynchronously and released on a clock edge. Only the flops on the
-RAM pins are reset synchronously, from the RAM's own reset. The reset sets
-every state, valid, counter, pointer, flag and bound, every lane enable, and
-the job fields that steer a unit (the context and slot selects, n, the cap,
-LIM and the last row), so that no decision rests on a power-up value. The
-enumerator's weight, head flag and prepared start flags and the search's best
-flag and bound are among them.
+asserted asynchronously and released on a clock edge. The reset sets every
+state, valid, counter, pointer, flag and bound, every lane enable, and the job
+fields that steer a unit (the context and slot selects, n, the cap, LIM and the
+last row), so that no decision rests on a power-up value. The enumerator's
+weight, head flag and prepared start flags and the search's best flag and bound
+are among them.
+
+The column memory's pins must not move between clock edges, and neither may
+any flop that reaches a pin flop through logic alone. The control flops among
+them are reset synchronously from the synchronizer's RAM reset (rst_n_ram),
+which falls two edges after ``rst_n`` and rises with the synchronized reset.
+They are the pin flops, the access state and kind of hdo_grand_ctrl_mem, and
+the memory claim and row-read valid of hdo_grand_rank. The others hold data
+and have no reset: the row, lane and data of an access and the row-read slot
+and row. The other seven columns of a write come from the RAM output, which
+changes only at the edge of a read. An access under way when ``rst_n`` falls
+runs on until rst_n_ram arrives, so a write that reaches the pins in that time
+is performed whole. Row reads issued then are dropped, because the units that
+take their data are in reset.
 
 A register that holds only the payload of a valid or a state, or a table
 entry that a job loads, has no reset. It is loaded in the cycle in which its
@@ -268,7 +280,8 @@ hdo_grand_ingest       Held beat and job word, token of the frame,   hold_valid,
                                                                      job of the context
 hdo_grand_rank         Output token, rows, magnitudes, levels,       out_valid and the
                        earlier-lane counts and ranks of stages 1 to  stage valids, the
-                       3, bin increments, level counts               counting of a job
+                       3, row-read slot, bin increments, level       counting of a job
+                       counts
 hdo_grand_gather       Job token, r mask, data of stages 1 and 2,    A job in gather and
                        column, s0 and permutation banks              the stage valids,
                                                                      the job of the

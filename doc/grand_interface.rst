@@ -352,7 +352,8 @@ Offset   Name                Access  Reset       Content
 0x074    IRQ_ENABLE          RW      0           Same bits as IRQ_STATUS
 =======  ==================  ======  ==========  =================================
 
-Registers marked WC are cleared by any write with a nonzero PSTRB.
+Registers marked WC are cleared by any write with a nonzero PSTRB. Clearing
+ECC_LOG.VALID leaves the other fields as they are.
 ECC_CORRECTED and ECC_UNCORRECTABLE are 16 bits wide and saturate at 0xFFFF.
 JOBS_ADMITTED, RESULTS, ERRORS and BEATS_DISCARDED are 32 bits wide and wrap
 from 0xFFFFFFFF to 0.
@@ -470,9 +471,10 @@ rewritten.
 10 Abort
 ========
 
-A write of 1 to CONTROL.ABORT takes effect in the next cycle. Every job in
-flight then ends. Results already committed to the result FIFO, including one
-that is partly sent, are sent unchanged. Every other job in flight gets exactly
+A write of 1 to CONTROL.ABORT takes effect in the cycle after its access cycle,
+and ABORT_PENDING is set from that cycle. Every job in flight then ends.
+Results already committed to the result FIFO, including one that is partly
+sent, are sent unchanged. Every other job in flight gets exactly
 one aborted result, in job order, as FIFO space allows. A frame that is partly
 received is discarded through its TLAST, and a first beat held for admission
 is kept. The gather of an aborted job stops, and columns not yet read log no ECC
@@ -480,8 +482,8 @@ event. Which rows an aborted gather has read depends on timing that the ports
 do not show, so its events are those of a prefix of its rows in row order, of
 any length. STATUS.ABORT_PENDING is set until the last aborted result is committed,
 then ABORT_DONE is raised and admission resumes. A second abort while one is
-pending changes nothing. An abort with no job in flight completes one cycle
-after the CONTROL write, and with ``m_axis_tready`` held high every abort
+pending changes nothing. An abort with no job in flight completes in the cycle
+in which it takes effect. With ``m_axis_tready`` held high every abort
 completes within 11 cycles of the CONTROL write. A job whose record has left
 the search but whose result is still being rebuilt is in flight, so it gets an
 aborted result.
@@ -496,14 +498,14 @@ and for the two cycles that the synchronizer adds after it rises,
 ``s_axis_tready``, ``m_axis_tvalid`` and ``pready`` are low. After reset, beats
 are discarded until one with start of frame set, and slots are disabled.
 
-Memory contents survive reset. The memory address, data and enables are driven
-by flops that are reset synchronously, two cycles after ``rst_n`` falls, so an
-asynchronous reset never changes them between clock edges. A column write
-started by an APB transfer that had not completed when reset asserted may or
-may not be performed. If it is, it writes the addressed column with the given
-data and rewrites the other seven columns of its row as they were, and no other
-row is disturbed. An APB register write that had not completed is not
-performed.
+Memory contents survive reset. The memory address, data and enables, and the
+logic that drives them, change only at clock edges. They are reset
+synchronously by a copy of ``rst_n`` that falls two clock edges later, so an
+access under way may still reach the memory until then. A column write whose
+MEM_CMD transfer had not completed when reset asserted is either not performed
+or performed whole, writing the addressed column with the given data and the
+other seven columns of its row as they were. No other row is disturbed. An APB
+register write that had not completed is not performed.
 
 12 Concurrent requests
 ======================

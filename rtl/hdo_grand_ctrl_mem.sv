@@ -8,7 +8,10 @@ module hdo_grand_ctrl_mem
     parameter int NMAX = hdo_grand_pkg::GRAND_NMAX
 ) (
     input logic clk,
+    // Read by the bound checker only
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic rst_n_ram,
 
     // Column access from the register file
@@ -64,8 +67,11 @@ module hdo_grand_ctrl_mem
   assign access_busy = (state != ACCESS_IDLE) && (state != ACCESS_WAIT);
   assign ctrl_rank_mem_ready = rank_ctrl_mem_claim && !access_busy;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // Reset with the pin flops, from rst_n_ram. An access under way when rst_n
+  // falls runs on until that reset arrives, so a write that reaches the pins
+  // meanwhile is performed whole.
+  always_ff @(posedge clk) begin
+    if (!rst_n_ram) begin
       state <= ACCESS_IDLE;
     end else begin
       unique case (state)
@@ -88,8 +94,8 @@ module hdo_grand_ctrl_mem
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk) begin
+    if (!rst_n_ram) begin
       access_write <= 1'b0;
     end else if (regs_mem_start && (state == ACCESS_IDLE)) begin
       access_write <= regs_mem_write;
@@ -111,7 +117,7 @@ module hdo_grand_ctrl_mem
   // The seven other columns go back exactly as read, check bits included.
   // Passing them through the encoder would hide an error already stored.
   logic [COL_CODE_W-1:0] write_code;
-  logic [ COL_ROW_W-1:0] merged_row;
+  logic [ COL_ROW_W-1:0] ram_wdata_s0;
 
   hdo_secded_enc #(
       .DATA_W(COL_DATA_W)
@@ -121,10 +127,10 @@ module hdo_grand_ctrl_mem
   );
 
   always_comb begin
-    merged_row = ctrl_gather_read_data;
+    ram_wdata_s0 = ctrl_gather_read_data;
     for (int lane = 0; lane < COLS_PER_ROW; lane++) begin
       if (access_lane == COL_LANE_W'(lane)) begin
-        merged_row[COL_CODE_W*lane+:COL_CODE_W] = write_code;
+        ram_wdata_s0[COL_CODE_W*lane+:COL_CODE_W] = write_code;
       end
     end
   end
@@ -132,15 +138,22 @@ module hdo_grand_ctrl_mem
   // ---------------------------------------------------------------------------
   // RAM
   // ---------------------------------------------------------------------------
-  // Every flop on a RAM pin is reset from rst_n_ram, synchronously, so an
-  // asynchronous reset never moves a pin between clock edges.
+  // Every flop on a RAM pin, and every flop that reaches one through logic
+  // alone, is reset synchronously from rst_n_ram or holds data without reset.
+  // An asynchronous reset therefore never moves a pin or a pin flop input
+  // between clock edges. The other columns of a write come from the RAM output,
+  // which changes only at the edge of a read.
+  logic                  ram_ce_s0;
+  logic                  ram_we_s0;
+  logic [COL_ADDR_W-1:0] ram_addr_s0;
   logic                  ram_ce_s1;
   logic                  ram_we_s1;
   logic [COL_ADDR_W-1:0] ram_addr_s1;
   logic [ COL_ROW_W-1:0] ram_wdata_s1;
-  logic                  ram_enable;
 
-  assign ram_enable = rank_ctrl_read_valid || row_read_issue || row_write_issue;
+  assign ram_ce_s0   = rank_ctrl_read_valid || row_read_issue || row_write_issue;
+  assign ram_we_s0   = row_write_issue;
+  assign ram_addr_s0 = rank_ctrl_read_valid ? rank_ctrl_read_addr : access_row;
 
   always_ff @(posedge clk) begin
     if (!rst_n_ram) begin
@@ -148,10 +161,10 @@ module hdo_grand_ctrl_mem
       ram_we_s1   <= 1'b0;
       ram_addr_s1 <= '0;
     end else begin
-      ram_ce_s1 <= ram_enable;
-      ram_we_s1 <= row_write_issue;
-      if (ram_enable) begin
-        ram_addr_s1 <= rank_ctrl_read_valid ? rank_ctrl_read_addr : access_row;
+      ram_ce_s1 <= ram_ce_s0;
+      ram_we_s1 <= ram_we_s0;
+      if (ram_ce_s0) begin
+        ram_addr_s1 <= ram_addr_s0;
       end
     end
   end
@@ -159,8 +172,8 @@ module hdo_grand_ctrl_mem
   always_ff @(posedge clk) begin
     if (!rst_n_ram) begin
       ram_wdata_s1 <= '0;
-    end else if (row_write_issue) begin
-      ram_wdata_s1 <= merged_row;
+    end else if (ram_we_s0) begin
+      ram_wdata_s1 <= ram_wdata_s0;
     end
   end
 

@@ -10,6 +10,7 @@ module hdo_grand_rank
 ) (
     input logic clk,
     input logic rst_n,
+    input logic rst_n_ram,
     input logic ctrl_all_flush,
 
     // Histogram beats and token from ingest
@@ -200,10 +201,9 @@ module hdo_grand_rank
   // ---------------------------------------------------------------------------
   // Memory claim and token to gather
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      claim_q <= 1'b0;
-    end else if (ctrl_all_flush) begin
+  // Reset with the memory pins that the claim steers, from rst_n_ram
+  always_ff @(posedge clk) begin
+    if (!rst_n_ram || ctrl_all_flush) begin
       claim_q <= 1'b0;
     end else if (start_sort) begin
       claim_q <= 1'b1;
@@ -249,6 +249,8 @@ module hdo_grand_rank
   // ---------------------------------------------------------------------------
   logic [     ROWS-1:0][ROW_LANES-1:0][MAG_W-1:0] job_rows;
   logic [ROW_LANES-1:0]                           issue_used;
+  logic                                           read_valid_s1;
+  logic                                           read_slot_s1;
 
   always_comb begin
     job_rows = '0;
@@ -281,13 +283,24 @@ module hdo_grand_rank
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      row_s1 <= row;
-      mag_s1 <= job_rows[row];
+      row_s1       <= row;
+      mag_s1       <= job_rows[row];
+      read_slot_s1 <= job_slot;
     end
   end
 
-  assign rank_ctrl_read_valid = valid_s1;
-  assign rank_ctrl_read_addr  = {job_slot, row_s1};
+  // Row reads leave on flops of their own, reset synchronously from rst_n_ram
+  // like the memory pins. Outside reset read_valid_s1 equals valid_s1.
+  always_ff @(posedge clk) begin
+    if (!rst_n_ram) begin
+      read_valid_s1 <= 1'b0;
+    end else begin
+      read_valid_s1 <= issue && !ctrl_all_flush;
+    end
+  end
+
+  assign rank_ctrl_read_valid = read_valid_s1;
+  assign rank_ctrl_read_addr  = {read_slot_s1, row_s1};
 
   // ---------------------------------------------------------------------------
   // Bin increments

@@ -151,6 +151,7 @@ module hdo_grand_top
   ) u_rank (
       .clk                    (clk),
       .rst_n                  (rst_n_sync),
+      .rst_n_ram              (rst_n_ram),
       .ctrl_all_flush         (ctrl_all_flush),
       .ingest_rank_hist_valid (ingest_rank_hist_valid),
       .ingest_rank_hist_first (ingest_rank_hist_first),

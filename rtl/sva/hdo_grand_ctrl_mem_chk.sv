@@ -7,6 +7,7 @@ module hdo_grand_ctrl_mem_chk
 (
     input logic clk,
     input logic rst_n,
+    input logic rst_n_ram,
 
     input logic                  regs_mem_start,
     input logic                  regs_mem_write,
@@ -24,6 +25,10 @@ module hdo_grand_ctrl_mem_chk
     input logic                  row_read_issue,
     input logic                  access_busy,
     input logic                  access_idle,
+    input logic                  ram_ce_s0,
+    input logic                  ram_we_s0,
+    input logic [COL_ADDR_W-1:0] ram_addr_s0,
+    input logic [ COL_ROW_W-1:0] ram_wdata_s0,
     input logic                  ram_ce_s1,
     input logic                  ram_we_s1,
     input logic [COL_ADDR_W-1:0] ram_addr_s1,
@@ -32,6 +37,18 @@ module hdo_grand_ctrl_mem_chk
 
   // Longest access, counted from its start, that the specification allows
   localparam int ACCESS_CYCLES_MAX = 48;
+
+  // ---------------------------------------------------------------------------
+  // RAM pin inputs
+  // ---------------------------------------------------------------------------
+  // Pin flop inputs move only at edges while the RAM reset is high
+  hdo_ram_pin_chk #(
+      .PINS_W(2 + COL_ADDR_W + COL_ROW_W)
+  ) u_pin_inputs_chk (
+      .clk   (clk),
+      .enable(rst_n_ram),
+      .pins  ({ram_ce_s0, ram_we_s0, ram_addr_s0, ram_wdata_s0})
+  );
 
   // ---------------------------------------------------------------------------
   // Port sharing
@@ -63,6 +80,19 @@ module hdo_grand_ctrl_mem_chk
   // ---------------------------------------------------------------------------
   // Column access
   // ---------------------------------------------------------------------------
+  // A reset shorter than the specified two cycles reaches the flops reset from
+  // rst_n_ram only at the edge that releases rst_n, where they are still
+  // sampled from before it, so the properties on them start a cycle later
+  logic settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled <= 1'b0;
+    end else begin
+      settled <= 1'b1;
+    end
+  end
+
   logic access_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -79,7 +109,7 @@ module hdo_grand_ctrl_mem_chk
   assert property (@(posedge clk) disable iff (!rst_n) regs_mem_start |-> access_idle && !access_open);
 
   a_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) mem_regs_done |-> access_open);
+  assert property (@(posedge clk) disable iff (!rst_n) settled && mem_regs_done |-> access_open);
 
   a_access_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -151,11 +181,12 @@ module hdo_grand_ctrl_mem_chk
 
   a_write_from_access :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ram_ce_s1 && ram_we_s1 |-> access_open && start_write && !writes_in_access);
+      settled && ram_ce_s1 && ram_we_s1 |-> access_open && start_write && !writes_in_access);
 
   a_write_after_its_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ram_ce_s1 && ram_we_s1 |-> shadow_valid && !shadow_pending && shadow_addr == start_row &&
+      settled && ram_ce_s1 && ram_we_s1 |->
+      shadow_valid && !shadow_pending && shadow_addr == start_row &&
       ram_addr_s1 == start_row);
 
   for (genvar lane = 0; lane < COLS_PER_ROW; lane++) begin : g_lane
@@ -167,7 +198,7 @@ module hdo_grand_ctrl_mem_chk
 
     a_column_merge :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ram_ce_s1 && ram_we_s1 |->
+        settled && ram_ce_s1 && ram_we_s1 |->
         written == ((start_lane == COL_LANE_W'(lane)) ? start_code : read));
   end
 
@@ -186,6 +217,7 @@ endmodule
 bind hdo_grand_ctrl_mem hdo_grand_ctrl_mem_chk u_mem_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
+    .rst_n_ram            (rst_n_ram),
     .regs_mem_start       (regs_mem_start),
     .regs_mem_write       (regs_mem_write),
     .regs_mem_slot        (regs_mem_slot),
@@ -200,6 +232,10 @@ bind hdo_grand_ctrl_mem hdo_grand_ctrl_mem_chk u_mem_chk (
     .row_read_issue       (row_read_issue),
     .access_busy          (access_busy),
     .access_idle          (state == ACCESS_IDLE),
+    .ram_ce_s0            (ram_ce_s0),
+    .ram_we_s0            (ram_we_s0),
+    .ram_addr_s0          (ram_addr_s0),
+    .ram_wdata_s0         (ram_wdata_s0),
     .ram_ce_s1            (ram_ce_s1),
     .ram_we_s1            (ram_we_s1),
     .ram_addr_s1          (ram_addr_s1),

@@ -46,6 +46,7 @@ module hdo_grand_ctrl_regs_chk
   logic setup;
   logic access;
   logic access_busy;
+  logic settled;
 
   assign setup  = psel && !penable;
   assign access = psel && penable;
@@ -55,6 +56,17 @@ module hdo_grand_ctrl_regs_chk
       access_busy <= 1'b0;
     end else if (regs_mem_start || mem_regs_done) begin
       access_busy <= regs_mem_start;
+    end
+  end
+
+  // A reset shorter than the specified two cycles reaches the column access
+  // state, which is reset from rst_n_ram, only at the edge that releases
+  // rst_n, where its done pulse is still sampled from before the reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled <= 1'b0;
+    end else begin
+      settled <= 1'b1;
     end
   end
 
@@ -117,10 +129,11 @@ module hdo_grand_ctrl_regs_chk
       regs_mem_start |-> ##[1:ACCESS_BOUND] mem_regs_done);
 
   a_done_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) mem_regs_done |-> access_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) settled && mem_regs_done |-> access_busy);
 
   a_ready_after_done :
-  assert property (@(posedge clk) disable iff (!rst_n) mem_regs_done |=> pready && !pslverr);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled && mem_regs_done |=> pready && !pslverr);
 
   // ---------------------------------------------------------------------------
   // Counters

@@ -323,10 +323,12 @@ module hdo_grand_flow_chk
   a_accept_bound :
   assert property (@(posedge clk) disable iff (!rst_n) accept_wait <= 4'(ACCEPT_BOUND));
 
+  // Pending is required in every cycle of the window, so a later abort that
+  // is pending at its end is not charged to this one
   a_abort_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regs_seq_abort && !seq_all_abort_pending ##1 m_axis_tready [* ABORT_BOUND] |=>
-      !seq_all_abort_pending);
+      regs_seq_abort && !seq_all_abort_pending ##1
+      (m_axis_tready && seq_all_abort_pending) [* ABORT_BOUND] |=> !seq_all_abort_pending);
 
   a_abort_done_empty :
   assert property (@(posedge clk) disable iff (!rst_n) seq_regs_abort_done |=> in_flight == '0);

@@ -10,6 +10,7 @@ module hdo_grand_rank_chk
 ) (
     input logic clk,
     input logic rst_n,
+    input logic rst_n_ram,
     input logic ctrl_all_flush,
 
     input logic                                                   ingest_rank_hist_valid,
@@ -199,6 +200,28 @@ module hdo_grand_rank_chk
   // ---------------------------------------------------------------------------
   // Memory claim and row reads
   // ---------------------------------------------------------------------------
+  // A reset shorter than the specified two cycles reaches the flops reset from
+  // rst_n_ram only at the edge that releases rst_n, where they are still
+  // sampled from before it, so the properties on them start a cycle later
+  logic settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled <= 1'b0;
+    end else begin
+      settled <= 1'b1;
+    end
+  end
+
+  // Claim and row reads reach the RAM pin flops through logic alone
+  hdo_ram_pin_chk #(
+      .PINS_W(2 + COL_ADDR_W)
+  ) u_read_pins_chk (
+      .clk   (clk),
+      .enable(rst_n_ram),
+      .pins  ({rank_ctrl_mem_claim, rank_ctrl_read_valid, rank_ctrl_read_addr})
+  );
+
   a_claim_from_accept :
   assert property (@(posedge clk) disable iff (!rst_n)
       accept && ingest_rank_token.cause != CAUSE_CONFIG && !ctrl_all_flush |=>
@@ -206,15 +229,15 @@ module hdo_grand_rank_chk
 
   a_claim_until_last_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rank_ctrl_mem_claim && !(rank_ctrl_read_valid && last_s1) && !ctrl_all_flush |=>
-      rank_ctrl_mem_claim);
+      settled && rank_ctrl_mem_claim && !(rank_ctrl_read_valid && last_s1) && !ctrl_all_flush
+      |=> rank_ctrl_mem_claim);
 
   a_claim_released :
   assert property (@(posedge clk) disable iff (!rst_n)
       rank_ctrl_read_valid && last_s1 |=> !rank_ctrl_mem_claim);
 
   a_claim_has_rows :
-  assert property (@(posedge clk) disable iff (!rst_n) rank_ctrl_mem_claim |-> job_rows);
+  assert property (@(posedge clk) disable iff (!rst_n) settled && rank_ctrl_mem_claim |-> job_rows);
 
   a_read_claimed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -292,6 +315,7 @@ bind hdo_grand_rank hdo_grand_rank_chk #(
 ) u_grand_rank_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
+    .rst_n_ram              (rst_n_ram),
     .ctrl_all_flush         (ctrl_all_flush),
     .ingest_rank_hist_valid (ingest_rank_hist_valid),
     .ingest_rank_valid      (ingest_rank_valid),

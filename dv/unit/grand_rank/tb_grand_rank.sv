@@ -24,6 +24,7 @@ module tb_grand_rank;
   // ---------------------------------------------------------------------------
   logic   clk;
   logic   rst_n;
+  logic   rst_n_ram;
   longint cycle;
   int     errors;
   int     seed;
@@ -41,6 +42,14 @@ module tb_grand_rank;
       end
     end
   end
+
+  // RAM reset as the synchronizer gives it: low from the second edge after
+  // rst_n falls, and high again with rst_n
+  logic [1:0] ram_reset_stages;
+
+  always @(posedge clk) ram_reset_stages <= {ram_reset_stages[0], rst_n};
+
+  assign rst_n_ram = rst_n || ram_reset_stages[1];
 
   // ---------------------------------------------------------------------------
   // Device under test
@@ -70,6 +79,7 @@ module tb_grand_rank;
   ) dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
+      .rst_n_ram              (rst_n_ram),
       .ctrl_all_flush         (ctrl_all_flush),
       .ingest_rank_hist_valid (ingest_rank_hist_valid),
       .ingest_rank_hist_first (ingest_rank_hist_first),
@@ -580,7 +590,8 @@ module tb_grand_rank;
       repeat ($urandom_range(40)) @(negedge clk);
       rst_n = 1'b0;
       forget_jobs();
-      repeat (2) @(negedge clk);
+      // The shortest reset that the synchronizer gives the unit
+      repeat (4) @(negedge clk);
       rst_n = 1'b1;
       random_job();
     end
