@@ -175,11 +175,25 @@ aborted results itself from its job table.
 3 Reset
 =======
 
-hdo_reset_sync gives two resets. ``rst_n_sync`` asserts asynchronously and
-deasserts two cycles after ``rst_n`` rises, and it resets all control state.
-``rst_n_ram`` is ``rst_n`` passed through two flops in both directions, and it
-synchronously resets the flops that drive RAM pins, so an asynchronous
-assertion never changes a RAM address or enable between clock edges.
+hdo_reset_sync gives two resets. ``rst_n_ram`` is ``rst_n`` passed through two
+flops in both directions, so it falls two edges after ``rst_n`` falls and rises
+two edges after ``rst_n`` rises. ``rst_n_sync`` asserts asynchronously and is
+released from the first of those flops, so it rises at the same edge as
+``rst_n_ram``. ``rst_n_sync`` resets all control state except the request
+state that drives the RAMs, which ``rst_n_ram`` resets synchronously.
+
+The flops on the RAM pins are reset synchronously from ``rst_n_ram``. Every
+flop whose output reaches their inputs through logic alone is either reset in
+the same way or holds data and has no reset, so neither a pin nor a pin flop
+input moves between clock edges when ``rst_n`` falls. The request state is of
+the first kind: the port takes of hdo_ctrl_mem, the state, slot and row of its
+load sequencer, and the pattern read request of hdo_cand. The write flag,
+address and data of a register access are held in data registers, loaded with
+the request at least one edge before the access takes its port. A write that
+is being taken when ``rst_n`` falls is therefore performed whole, at its own
+address and with its own data, or not at all. Reads issued in the two cycles
+before ``rst_n_ram`` falls may read any word, and their data is dropped because
+the logic that takes it is already in reset.
 
 4 Pipeline
 ==========

@@ -107,10 +107,6 @@ last beat, ``s_axis_tready`` is high in every cycle, so a frame is never stalled
 halfway.
 
 A beat that arrives outside a frame without start of frame set is discarded.
-
-Once the back end has delivered a job's result to the result FIFO, the last
-beat of that result leaves within 8 cycles while ``m_axis_tready`` is held
-high, because at most one older result can be ahead of it.
 This is the state after reset and after a frame that ended in an error, until
 the next start of frame. BEATS_DISCARDED counts every discarded beat: beats
 outside a frame, beats after a missing TLAST through the next TLAST, the beats
@@ -356,6 +352,7 @@ Offset   Name                Access  Reset       Content
 =======  ==================  ======  ==========  =================================
 
 Registers marked WC are cleared by any write with a nonzero PSTRB.
+Clearing ECC_LOG.VALID leaves the other fields as they are.
 ECC_CORRECTED and ECC_UNCORRECTABLE are 16 bits wide and saturate at 0xFFFF.
 JOBS_ADMITTED, RESULTS, ERRORS and BEATS_DISCARDED are 32 bits wide and wrap
 from 0xFFFFFFFF to 0.
@@ -396,8 +393,9 @@ transfer, so a read that meets an event may or may not include it.
 * MEM_ADDR.MEMORY selects slot 0 (0), slot 1 (1) or the pattern table (2). For a
   generator, ADDRESS is the row (0 to 63); for the pattern table it is the word
   (0 to 255).
-* For a pattern word, MEM_DATAq[23:0] is lane q, and bits [31:24] are ignored
-  on write and read as zero.
+* MEM_DATAq holds the 32 bits written, whatever MEMORY selects. For a pattern
+  word, MEM_DATAq[23:0] is lane q, a memory write ignores bits [31:24], and a
+  memory read loads zeros there.
 
 7.3 Memory access
 -----------------
@@ -407,9 +405,9 @@ access, and PREADY stays low until it has finished. A write stores MEM_DATA with
 fresh check bits. A read loads the corrected data into MEM_DATA and sets
 MEM_STATUS, which for a pattern word is the OR of its four lanes. MEM_STATUS
 holds the outcome of the last APB read. APB reads do not enter the ECC log or counters. MEM_CMD gets PSLVERR
-and does nothing when both or neither bit is set, when MEMORY is 3, when ADDRESS
-is out of range, or for a generator write while that slot is enabled or has a
-load pending.
+and does nothing when both or neither bit is set (a write with PSTRB[0] clear
+sets neither), when MEMORY is 3, when ADDRESS is out of range, or for a
+generator write while that slot is enabled or has a load pending.
 
 The decoder's reads have priority on each memory. While the decoder reads a
 memory, APB gets its port cycle at most once in every 16 cycles, so an APB
@@ -500,7 +498,8 @@ time.
 10 Abort
 ========
 
-A write of 1 to CONTROL.ABORT takes effect in the next cycle. Every job in
+A write of 1 to CONTROL.ABORT takes effect in the cycle after its access
+cycle, and ABORT_PENDING is set from that cycle. Every job in
 flight then ends. Results already committed to the result FIFO, including one
 that is partly sent, are sent unchanged. Every other job in flight gets exactly
 one aborted result, in job order, as FIFO space allows. A frame that is partly
@@ -509,8 +508,8 @@ is kept. The working-array load of an aborted job stops, and rows not yet read
 log no ECC event. STATUS.ABORT_PENDING is set until the last aborted result is
 committed, then ABORT_DONE is raised and admission resumes. A second abort
 while one is pending changes nothing. An abort with no job in flight completes
-one cycle after the CONTROL write. With ``m_axis_tready`` held high, an abort
-completes within 5 cycles of the CONTROL write.
+in the cycle in which it takes effect. With ``m_axis_tready`` held high, an
+abort completes within 5 cycles of the CONTROL write.
 
 11 Reset
 ========
@@ -523,13 +522,10 @@ after it rises, ``s_axis_tready``, ``m_axis_tvalid`` and ``pready`` are low.
 After reset, beats are discarded until one with start of frame set, and slots
 are disabled.
 
-Memory contents survive reset. The memory address, data and enables are driven
-by flops that are reset synchronously, two cycles after ``rst_n`` falls, so an
-asynchronous reset never changes them between clock edges. A memory write
-started by an APB transfer that had not completed when reset asserted may or
-may not be performed. If it is, it writes the addressed word with the given
-data, and no other word is disturbed. An APB register write that had not
-completed is not performed.
+Memory contents survive reset. A memory write whose APB transfer had not
+completed when ``rst_n`` fell may or may not be performed. If it is, it writes
+the addressed word with the given data, and no other word is disturbed. An APB
+register write that had not completed is not performed.
 
 12 Concurrent requests
 ======================

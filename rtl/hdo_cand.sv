@@ -10,6 +10,7 @@ module hdo_cand #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic rst_n_ram,
     input logic ctrl_all_flush,
 
     // Token from re-encoding
@@ -123,17 +124,25 @@ module hdo_cand #(
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issue_q     <= 1'b0;
-      issue_ctx_q <= 1'b0;
+  // The request reaches the pattern RAM pins, so it takes the RAM reset like
+  // the pin flops. The address is a data register with no reset.
+  always_ff @(posedge clk) begin
+    if (!rst_n_ram) begin
+      issue_q <= 1'b0;
     end else if (ctrl_all_flush) begin
       issue_q <= 1'b0;
     end else if (accept) begin
-      issue_q     <= plain;
-      issue_ctx_q <= reenc_cand_token.ctx;
+      issue_q <= plain;
     end else if (finish) begin
       issue_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_ctx_q <= 1'b0;
+    end else if (accept && !ctrl_all_flush) begin
+      issue_ctx_q <= reenc_cand_token.ctx;
     end
   end
 

@@ -140,8 +140,10 @@ module hdo_ctrl_mem
   assign load_issue      = (load_state == LOAD_ISSUE) && !apb_take[{1'b0, load_slot}];
   assign load_issue_last = (K_W + 1)'(load_row) + 1'b1 >= (K_W + 1)'(load_k);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // The state, slot and row reach the slot RAM pins, so they take the RAM
+  // reset like the pin flops.
+  always_ff @(posedge clk) begin
+    if (!rst_n_ram) begin
       load_state <= LOAD_IDLE;
     end else if (ctrl_all_flush) begin
       load_state <= LOAD_IDLE;
@@ -167,20 +169,26 @@ module hdo_ctrl_mem
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk) begin
+    if (!rst_n_ram) begin
       load_slot <= 1'b0;
-      load_n    <= '0;
-      load_k    <= '0;
     end else if (queue_pop) begin
       load_slot <= queue_head.slot;
-      load_n    <= queue_head.n;
-      load_k    <= queue_head.k;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      load_n <= '0;
+      load_k <= '0;
+    end else if (queue_pop) begin
+      load_n <= queue_head.n;
+      load_k <= queue_head.k;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n_ram) begin
       load_row <= '0;
     end else if (queue_pop) begin
       load_row <= '0;
@@ -239,6 +247,7 @@ module hdo_ctrl_mem
   /* verilator lint_off UNUSEDSIGNAL */
   logic     [ECC_ADDR_W-1:0] apb_address;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic     [GEN_DATA_W-1:0] apb_wdata;
   logic     [      RAMS-1:0] decoder_use;
   logic     [      RAMS-1:0] apb_take_next;
   logic     [     GAP_W-1:0] apb_gap       [RAMS];
@@ -259,6 +268,7 @@ module hdo_ctrl_mem
       apb_write   <= regs_mem_write;
       apb_select  <= regs_mem_select;
       apb_address <= regs_mem_address;
+      apb_wdata   <= regs_mem_wdata;
     end
   end
 
@@ -272,8 +282,8 @@ module hdo_ctrl_mem
     assign apb_take_next[ram] = apb_pending && (int'(apb_select) == ram) && !apb_take[ram] &&
         ((apb_gap[ram] == GAP_MAX) || ((decoder_idle[ram] == GAP_MAX) && !decoder_use[ram]));
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk) begin
+      if (!rst_n_ram) begin
         apb_take[ram] <= 1'b0;
       end else begin
         apb_take[ram] <= apb_take_next[ram];
@@ -312,7 +322,7 @@ module hdo_ctrl_mem
   hdo_secded_enc #(
       .DATA_W(GEN_DATA_W)
   ) u_generator_enc (
-      .data(regs_mem_wdata),
+      .data(apb_wdata),
       .code(generator_code)
   );
 
@@ -320,7 +330,7 @@ module hdo_ctrl_mem
     hdo_secded_enc #(
         .DATA_W(PAT_DATA_W)
     ) u_pattern_enc (
-        .data(regs_mem_wdata[LANE_STRIDE*lane+:PAT_DATA_W]),
+        .data(apb_wdata[LANE_STRIDE*lane+:PAT_DATA_W]),
         .code(pattern_code[PAT_CODE_W*lane+:PAT_CODE_W])
     );
   end
@@ -328,8 +338,15 @@ module hdo_ctrl_mem
   // ---------------------------------------------------------------------------
   // Code slot RAMs
   // ---------------------------------------------------------------------------
-  // Every flop on a RAM pin is reset from rst_n_ram, synchronously, so an
-  // asynchronous reset never moves a pin between clock edges.
+  // The pin flops are reset synchronously from rst_n_ram, and every flop
+  // that reaches their inputs through logic is reset the same way or holds
+  // data without a reset. An asynchronous reset then moves neither a pin nor
+  // a pin flop input between clock edges, and a write being taken stays
+  // whole.
+  logic [SLOTS-1:0]                 slot_ce_s0;
+  logic [SLOTS-1:0]                 slot_we_s0;
+  logic [SLOTS-1:0][GEN_ADDR_W-1:0] slot_addr_s0;
+  logic [SLOTS-1:0][GEN_CODE_W-1:0] slot_wdata_s0;
   logic [SLOTS-1:0]                 slot_ce_s1;
   logic [SLOTS-1:0]                 slot_we_s1;
   logic [SLOTS-1:0][GEN_ADDR_W-1:0] slot_addr_s1;
@@ -353,6 +370,11 @@ module hdo_ctrl_mem
     logic slot_load_issue;
 
     assign slot_load_issue = load_issue && (load_slot == 1'(slot));
+    assign slot_ce_s0[slot] = slot_load_issue || apb_take[slot];
+    assign slot_we_s0[slot] = apb_take[slot] && apb_write;
+    assign slot_addr_s0[slot]  = apb_take[slot] ? apb_address[GEN_ADDR_W-1:0]
+                                                : load_row[GEN_ADDR_W-1:0];
+    assign slot_wdata_s0[slot] = generator_code;
 
     always_ff @(posedge clk) begin
       if (!rst_n_ram) begin
@@ -361,11 +383,10 @@ module hdo_ctrl_mem
         slot_addr_s1[slot]  <= '0;
         slot_wdata_s1[slot] <= '0;
       end else begin
-        slot_ce_s1[slot] <= slot_load_issue || apb_take[slot];
-        slot_we_s1[slot] <= apb_take[slot] && apb_write;
-        slot_addr_s1[slot]  <= apb_take[slot] ? apb_address[GEN_ADDR_W-1:0]
-                                              : load_row[GEN_ADDR_W-1:0];
-        slot_wdata_s1[slot] <= generator_code;
+        slot_ce_s1[slot]    <= slot_ce_s0[slot];
+        slot_we_s1[slot]    <= slot_we_s0[slot];
+        slot_addr_s1[slot]  <= slot_addr_s0[slot];
+        slot_wdata_s1[slot] <= slot_wdata_s0[slot];
       end
     end
 
@@ -522,6 +543,10 @@ module hdo_ctrl_mem
   // Pattern RAM
   // ---------------------------------------------------------------------------
   logic                                      pattern_read;
+  logic                                      pattern_ce_s0;
+  logic                                      pattern_we_s0;
+  logic [PATTERN_ADDR_W-1:0]                 pattern_addr_s0;
+  logic [  PATTERN_BITS-1:0]                 pattern_wdata_s0;
   logic                                      pattern_ce_s1;
   logic                                      pattern_we_s1;
   logic [PATTERN_ADDR_W-1:0]                 pattern_addr_s1;
@@ -539,6 +564,11 @@ module hdo_ctrl_mem
   logic [         LANES-1:0][ PAT_SYN_W-1:0] pattern_syndrome_s3;
 
   assign pattern_read = cand_ctrl_pat_req && ctrl_cand_pat_gnt;
+  assign pattern_ce_s0 = pattern_read || apb_take[PATTERN_RAM];
+  assign pattern_we_s0 = apb_take[PATTERN_RAM] && apb_write;
+  assign pattern_addr_s0  = apb_take[PATTERN_RAM] ? apb_address[PATTERN_ADDR_W-1:0]
+                                                  : cand_ctrl_pat_addr[PATTERN_ADDR_W-1:0];
+  assign pattern_wdata_s0 = pattern_code;
 
   always_ff @(posedge clk) begin
     if (!rst_n_ram) begin
@@ -547,11 +577,10 @@ module hdo_ctrl_mem
       pattern_addr_s1  <= '0;
       pattern_wdata_s1 <= '0;
     end else begin
-      pattern_ce_s1 <= pattern_read || apb_take[PATTERN_RAM];
-      pattern_we_s1 <= apb_take[PATTERN_RAM] && apb_write;
-      pattern_addr_s1  <= apb_take[PATTERN_RAM] ? apb_address[PATTERN_ADDR_W-1:0]
-                                                : cand_ctrl_pat_addr[PATTERN_ADDR_W-1:0];
-      pattern_wdata_s1 <= pattern_code;
+      pattern_ce_s1    <= pattern_ce_s0;
+      pattern_we_s1    <= pattern_we_s0;
+      pattern_addr_s1  <= pattern_addr_s0;
+      pattern_wdata_s1 <= pattern_wdata_s0;
     end
   end
 

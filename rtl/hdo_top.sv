@@ -254,6 +254,7 @@ module hdo_top
   ) u_cand (
       .clk                (clk),
       .rst_n              (rst_n_sync),
+      .rst_n_ram          (rst_n_ram),
       .ctrl_all_flush     (ctrl_all_flush),
       .reenc_cand_valid   (reenc_cand_valid),
       .cand_reenc_ready   (cand_reenc_ready),

@@ -5,10 +5,14 @@
 module hdo_ctrl_mem_chk
   import hdo_pkg::*;
 #(
-    parameter int KMAX = hdo_pkg::KMAX
+    parameter int KMAX           = hdo_pkg::KMAX,
+    parameter int SLOTS          = 2,
+    parameter int PATTERN_ADDR_W = hdo_pkg::PAT_ADDR_W,
+    parameter int PATTERN_BITS   = hdo_pkg::PAT_RAM_W
 ) (
     input logic clk,
     input logic rst_n,
+    input logic rst_n_ram,
     input logic ctrl_all_flush,
 
     input logic                    ingest_ctrl_admit,
@@ -28,7 +32,16 @@ module hdo_ctrl_mem_chk
     input logic       load_issue,
     input logic       load_slot,
     input logic [1:0] slot_we_s1,
-    input logic [1:0] mem_regs_slot_load
+    input logic [1:0] mem_regs_slot_load,
+
+    input logic [         SLOTS-1:0]                 slot_ce_s0,
+    input logic [         SLOTS-1:0]                 slot_we_s0,
+    input logic [         SLOTS-1:0][GEN_ADDR_W-1:0] slot_addr_s0,
+    input logic [         SLOTS-1:0][GEN_CODE_W-1:0] slot_wdata_s0,
+    input logic                                      pattern_ce_s0,
+    input logic                                      pattern_we_s0,
+    input logic [PATTERN_ADDR_W-1:0]                 pattern_addr_s0,
+    input logic [  PATTERN_BITS-1:0]                 pattern_wdata_s0
 );
 
   localparam int SPACING = 16;
@@ -42,9 +55,12 @@ module hdo_ctrl_mem_chk
   // ---------------------------------------------------------------------------
   // Pattern read port
   // ---------------------------------------------------------------------------
+  // The request takes the RAM reset, so after a one-cycle reset it can still
+  // be high at the edge that ends the reset, where the pin flops drop it. The
+  // antecedent samples rst_n to leave that edge out.
   a_read_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cand_ctrl_pat_req && ctrl_cand_pat_gnt |-> ##PAT_RD_LATENCY ctrl_cand_pat_valid);
+      rst_n && cand_ctrl_pat_req && ctrl_cand_pat_gnt |-> ##PAT_RD_LATENCY ctrl_cand_pat_valid);
 
   a_valid_from_grant :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_cand_pat_valid |-> $past(
@@ -79,6 +95,30 @@ module hdo_ctrl_mem_chk
         mem_regs_slot_load[slot]
     ));
   end
+
+  // ---------------------------------------------------------------------------
+  // RAM pin flop inputs
+  // ---------------------------------------------------------------------------
+  // Until the RAM reset reaches the pin flops, their inputs must also move
+  // only at clock edges, or an asynchronous reset can tear the access that
+  // the next edge takes.
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_pins
+    hdo_ram_pin_chk #(
+        .PINS_W(2 + GEN_ADDR_W + GEN_CODE_W)
+    ) u_pins_s0_chk (
+        .clk   (clk),
+        .enable(rst_n_ram),
+        .pins  ({slot_ce_s0[slot], slot_we_s0[slot], slot_addr_s0[slot], slot_wdata_s0[slot]})
+    );
+  end
+
+  hdo_ram_pin_chk #(
+      .PINS_W(2 + PATTERN_ADDR_W + PATTERN_BITS)
+  ) u_pattern_pins_s0_chk (
+      .clk   (clk),
+      .enable(rst_n_ram),
+      .pins  ({pattern_ce_s0, pattern_we_s0, pattern_addr_s0, pattern_wdata_s0})
+  );
 
   // ---------------------------------------------------------------------------
   // Working-array load
@@ -134,10 +174,14 @@ module hdo_ctrl_mem_chk
 endmodule
 
 bind hdo_ctrl_mem hdo_ctrl_mem_chk #(
-    .KMAX(KMAX)
+    .KMAX          (KMAX),
+    .SLOTS         (SLOTS),
+    .PATTERN_ADDR_W(PATTERN_ADDR_W),
+    .PATTERN_BITS  (PATTERN_BITS)
 ) u_mem_chk (
     .clk                (clk),
     .rst_n              (rst_n),
+    .rst_n_ram          (rst_n_ram),
     .ctrl_all_flush     (ctrl_all_flush),
     .ingest_ctrl_admit  (ingest_ctrl_admit),
     .admit_config       (ingest_ctrl_admit_token.cause == CAUSE_CONFIG),
@@ -154,5 +198,13 @@ bind hdo_ctrl_mem hdo_ctrl_mem_chk #(
     .load_issue         (load_issue),
     .load_slot          (load_slot),
     .slot_we_s1         (slot_we_s1),
-    .mem_regs_slot_load (mem_regs_slot_load)
+    .mem_regs_slot_load (mem_regs_slot_load),
+    .slot_ce_s0         (slot_ce_s0),
+    .slot_we_s0         (slot_we_s0),
+    .slot_addr_s0       (slot_addr_s0),
+    .slot_wdata_s0      (slot_wdata_s0),
+    .pattern_ce_s0      (pattern_ce_s0),
+    .pattern_we_s0      (pattern_we_s0),
+    .pattern_addr_s0    (pattern_addr_s0),
+    .pattern_wdata_s0   (pattern_wdata_s0)
 );

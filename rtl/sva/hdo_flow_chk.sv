@@ -217,9 +217,12 @@ module hdo_flow_chk
       deliver_number, RESULT_BOUND + 1
   ) - 1'b1) < SEQ_W'(OUTSTANDING_MAX));
 
+  // Every cycle of the repetition must still be pending, so the pending
+  // cycles of a later abort are never charged to one that completed early.
   a_abort_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regs_seq_abort && !seq_regs_abort_pending ##1 m_axis_tready [* ABORT_BOUND] |=>
+      regs_seq_abort && !seq_regs_abort_pending ##1
+      (m_axis_tready && seq_regs_abort_pending) [* ABORT_BOUND] |=>
       !seq_regs_abort_pending);
 
   // ---------------------------------------------------------------------------
