@@ -125,10 +125,13 @@ specification.
        enable with different delays, so a valid word with valid check bits can
        land in another row.
      - High
-     - Flops that drive RAM pins are reset synchronously from a reset that is
-       synchronized in both directions, so they never change between edges.
-     - RAM pin checker (``hdo_ram_sp_chk``) in every test;
-       ``reset_mem_write``
+     - Flops that drive RAM pins, and every flop that reaches their inputs
+       through logic, are reset synchronously from a reset that is
+       synchronized in both directions, or hold data without a reset, so
+       neither a pin nor a pin flop's input changes between edges (section 6).
+     - RAM pin checkers (``hdo_ram_sp_chk`` on the pins, ``hdo_ram_pin_chk``
+       on the pin flops' inputs) in every test; ``reset_mem_write``,
+       ``reset_write_load``, ``reset_write_pattern``
    * - S3
      - A job with a double-bit generator error and an early TLAST reports the
        cause that was detected first, which depends on input gaps.
@@ -715,3 +718,151 @@ found are listed in the following table.
      - ``same_process`` (back-to-back COMBINEs of one process, bound checked
        at 7 cycles). The cut case is checked for data in ``frames`` but not
        timed
+
+6 RAM pin reset review
+======================
+
+The reset rule for the RAM pins of the three blocks was reviewed before it
+was built, from the requirements and the design documents. The RTL and the
+tests were not read, and no tool was run. Under the rule the request state
+behind the pins is reset synchronously from ``rst_n_ram``, and a write's
+address and data wait in data registers without reset. Edges are counted from
+e0, the first rising edge after ``rst_n`` falls, and the RAM reset is at the
+pins from e2, or from e3 when the RAM chain's first flop misses the fall at e0.
+
+Cases were worked edge by edge with ``rst_n`` falling a quarter cycle after an
+edge and just before one. They were a decoder MEM_CMD write on each slot while
+the other slot loads rows, a pattern write while candidates read, a MEM_CMD
+read in flight, back-to-back MEM_CMD writes, an ORBGRAND column write while a
+gather reads the other slot, and a bank write of the combining buffer beside a
+read of the other bank and in the middle of a packet's write-back. A write
+whose access had started before ``rst_n`` fell is taken whole at e0 or e1, or
+not at all, in every case. An ORBGRAND column write reaches its write-back at
+least two edges after its row read, so an access that starts at e0 is never
+written back. Reads at e0 and e1 are dropped, and their ECC events are not
+logged. The held address and data registers keep the last values loaded and
+are read only after an access loads them. A reset of two cycles, the minimum
+of all three specifications, gives the pin flops at least one edge of RAM
+reset. A reset that asserts again while the RAM reset releases
+gives the request state at most two edges out of reset while the rest of the
+block stays in it, and with the fix of RP1 no access starts in them. A pulse
+shorter than the specified minimum can clear the rest of the block and leave
+the request state running, which the specifications exclude. A request flop
+that goes metastable at e0 has nearly a cycle to resolve before the pin flops
+sample it at e1, as in a two-flop synchronizer, so it is not listed.
+hdo_ram_pin_chk covers the rule's own claim, and it can fire only in tests
+that drop ``rst_n`` between edges. The faults found are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RP1
+     - Decoder, a MEM_CMD write of slot 1 row 37 with data Y, and ``rst_n``
+       falls a quarter cycle into its first access cycle with the APB inputs
+       held. MEM_ADDR and MEM_DATA clear at once. At e0 the request state,
+       still out of reset, starts the access, and the held registers load
+       slot 0 row 0 and zero from the cleared registers. At e1 the pins write
+       zero with valid check bits to slot 0 row 0 whenever slot 0's port is
+       free (no load, a load that stopped at e0, or the APB port cycle). After
+       reset row 0 reads zero with MEM_STATUS clean, row 37 is unchanged, and
+       the next slot 0 job ends with a rank shortfall and no ECC event. With
+       ``rst_n`` just before e0 the held registers take a mix of old and
+       cleared bits, so a mixed word can land at a mixed address. The pins
+       change only at edges, so hdo_ram_pin_chk cannot show it.
+     - High
+     - Fixed by keeping the start of an access on the asynchronous reset.
+       The register file's command phase and the decoder's pending flag are
+       cleared at once, so no command is issued and no take is requested
+       while ``rst_n`` is low. The held address and data load only when a
+       command is issued, and a take follows at least one edge later, so a
+       take at e0 uses registers loaded before the fall. An ORBGRAND column
+       write reaches its write-back at least two edges after its start, by
+       which time the RAM reset holds the access state.
+     - ``reset_write_load`` and ``reset_write_pattern`` with reset a quarter
+       cycle after every edge of a transfer and the words of the slots and
+       the pattern table read back after reset;
+       ``grand/directed_reset_write_load``. A capture near an edge needs gate
+       delays and is not covered
+   * - RP2
+     - The request state keeps running for two edges after ``rst_n`` falls.
+       A MEM_CMD write started one edge before the fall is taken at e0 and
+       finishes, so a PREADY formed from the access state is high before e2
+       while ``rst_n`` is low. In the combining buffer the input register's
+       state feeds the read request of s0 and moves to ``rst_n_ram``, so
+       ``s_axis_tready``, which is formed from it, stays high until e2 and
+       beats are taken in reset. All three specifications require both to be
+       low while ``rst_n`` is low.
+     - Medium
+     - Fixed by forming PREADY and ``s_axis_tready`` only from state that the
+       asynchronous reset clears (the register file's transfer state and the
+       input register's ready flag), so no transfer completes and no beat is
+       taken while the block is in reset.
+     - The testbenches' port checkers, which require ``s_axis_tready``,
+       ``m_axis_tvalid`` and ``pready`` low in reset and in the two cycles
+       after it, in ``reset_write_load``, ``grand/directed_reset_write_load``
+       and ``comb/reset_write_bank``
+   * - RP3
+     - ``rst_n_sync`` and ``rst_n_ram`` come from two chains on ``rst_n``.
+       When ``rst_n`` rises near an edge, the synchronizer's first flop can
+       take it at that edge while the RAM chain's first flop takes it one
+       edge later, because their recovery and setup windows differ. The
+       request state then leaves reset one edge after the rest of the block.
+       A MEM_CMD write whose access cycle is the first cycle after reset ends
+       is dropped by the request flop, which is still in reset, so the write
+       is lost or PREADY never rises. In the combining buffer the phase bit,
+       which feeds the read request and moves to ``rst_n_ram``, starts one
+       cycle off the count that the specification gives.
+     - Medium
+     - Fixed in the synchronizer: ``rst_n_ram`` is ``rst_n`` through two
+       flops, and the flop that gives ``rst_n_sync`` is cleared by ``rst_n``
+       at once and released from the first of those two flops, so both
+       resets leave reset at the same edge.
+     - Not covered, because a simulation without metastability releases both
+       chains at one edge
+   * - RP4
+     - Combining buffer, a write taken at e0 or e1 lands on a wrong word of a
+       bank. After reset every entry is invalid and no word is read before it
+       is written again, so the outputs, registers and later packets equal
+       those of a run without the fault, and a check at the ports cannot
+       fail.
+     - Low
+     - None in the design, because the specification promises only that no
+       other word is disturbed. The test compares both banks of the RAM model
+       word for word with their contents before reset, and only the words of
+       the writes in flight may differ.
+     - ``comb/reset_write_bank`` (bank contents compared through the RAM
+       model)
+   * - RP5
+     - Power-up from random flop values with ``rst_n`` low from time 0. The
+       request state and the held registers keep random values until the RAM
+       reset reaches them, so the pins can write a random word with valid
+       check bits at e0 or e1. A test that loads a memory through the RAM
+       model before its first reset ends then decodes from a wrong row with
+       no ECC event.
+     - Low
+     - None in the design, because memory contents at power-up are undefined.
+       Tests load the memories only after the first reset has ended.
+     - Testbench rule for every test that starts from random flop values
+
+As built, the rule reads as follows. Every flop whose output reaches the D
+input of a RAM pin flop through logic alone is either reset synchronously
+from ``rst_n_ram`` or holds data and has no reset. ``rst_n_ram`` is ``rst_n``
+through two flops, and ``rst_n_sync`` is released from the first of them.
+Accesses start only from state that the asynchronous reset clears, and a
+write's address and data are held in registers loaded before its take. CE,
+WE and the address select come from request state reset from ``rst_n_ram``,
+and PREADY and ``s_axis_tready`` come from state that the asynchronous reset
+clears. A write that has started when ``rst_n`` falls is then performed whole
+at its own address with its own data, or not at all, and a read issued before
+the RAM reset reaches the pins may read any word, whose data is dropped.
+Outside reset every block keeps its cycle behavior. A pulse on ``rst_n`` that
+spans no rising clock edge, shorter than the minimum of every specification,
+clears the logic but not the state on ``rst_n_ram``, and can leave the
+decoder's load sequencer waiting until an abort.
