@@ -582,6 +582,12 @@ directed_reset                       60       Reset in mid-frame, resets 5 to 40
 directed_reset_write                 7        Reset a quarter period after edges 0 to 10 of
                                               a column write, with the column and its row
                                               read back
+directed_reset_write_load            784      Reset after each edge of a slot 1 column
+                                              write, up to its end, started before, during
+                                              and after a slot 0 gather, then read back
+directed_abort_twice                 44       Abort with nothing in flight, a first beat in
+                                              the next cycle and a second abort 2 to 12
+                                              cycles after the first, without gaps or stalls
 smoke_codeword                       1        Hamming (16, 11) codeword frame, ID and reset
                                               values
 smoke_hamming16                      11       Frames, registers, one ECC event, an abort
@@ -686,8 +692,10 @@ descending magnitudes at n = 256 and 16, lengths of 17, 127 and 255,
 length-error and configuration-error tokens, column accesses of 1 to 12
 cycles that hold the port with a slow gather, flushes at each delay from 0
 to 44 cycles, 400 random jobs with gaps between histogram beats, and 10 resets
-in mid-job, each followed by a job. The time from token to last placement row
-at n = 256, with the port and gather ready, must not exceed 36 cycles.
+of four cycles in mid-job, each followed by a job. The testbench drives the
+RAM reset as the synchronizer gives it, falling two edges after ``rst_n`` and
+rising with it. The time from token to last placement row at n = 256, with
+the port and gather ready, must not exceed 36 cycles.
 
 5 Checkers
 ==========
@@ -696,6 +704,9 @@ Each unit of the block has a checker module in ``rtl/sva``, bound into it
 and listed in ``rtl/hdo_grand_sva.f``, so its concurrent assertions run in
 every top-level case. The unit testbenches compile the checker of their
 unit. The decoder's RAM checker is bound to the shared RAM wrapper as well.
+A reset shorter than the specified two cycles reaches the flops reset from
+rst_n_ram only at the edge that releases ``rst_n``, so the properties on the
+claim, the column access and its done pulse start one cycle after reset.
 The checkers also hold the 35 cover points listed at the end of this section,
 whose hits ``make coverage`` reports (section 7.4).
 
@@ -733,6 +744,8 @@ Memory claim       Claimed after a job with rows is taken, held until the last
 Row reads          Only under the claim and after the memory is ready, from
                    row 0 of the slot, on consecutive rows to row (n − 1)/8,
                    and only once gather has the token
+RAM pin inputs     Claim, row-read valid and address change only at rising
+                   edges while the RAM reset is high
 Placement          Each row exactly two cycles after its read, known, framed
                    and with used lanes below n, ranks of a row below n,
                    distinct and new, and after the last row every rank below
@@ -809,10 +822,11 @@ hdo_grand_ctrl_mem_chk     No APB access starts under the claim, ready only
                            when claimed with the port free, row reads drive the
                            requested row, read data changes only after a read,
                            an access starts when idle and ends once within 48
-                           cycles, and a write comes once, right after the read
+                           cycles, a write comes once, right after the read
                            of its own row, with the new column and fresh check
                            bits in its lane and the seven other columns exactly
-                           as read
+                           as read, and the inputs of the RAM pin flops change
+                           only at rising edges while the RAM reset is high
 hdo_grand_ctrl_regs_chk    APB setup, access and response rules, PREADY within
                            a bound, known read data and ``irq``, column writes
                            only to a disabled slot without a pending gather,

@@ -509,6 +509,15 @@ reset_mem_write      13       Reset between edges 0 to 5 of a generator row or
                               pattern write that waits for the port while a
                               job reads the table, with the whole memory read
                               back after each
+reset_write_load     768      Reset after each edge of a generator row write
+                              while the other slot loads, up to the write's
+                              end, the slot read back and both slots decoding
+reset_write_pattern  240      As reset_write_load for a pattern word while a
+                              job tests patterns, once after a write that
+                              takes the port, the table read back
+abort_twice          28       Abort with nothing in flight, a first beat 2
+                              cycles later and a second abort 2 to 8 cycles
+                              after the first, on Golay and (128,64) frames
 error_mix            37       Every frame and configuration error, eight
                               invalid geometries and rank shortfall on both
                               codes, interleaved with (128,64) budget-1,024

@@ -60,8 +60,13 @@ class Case(gen_cases.Case):
     def abort(self, committed):
         """Abort now. Results from index committed on come back aborted,
         and so does a partly received frame."""
-        block = self.block
         self.write(blk.CONTROL, 1)
+        self.aborted(committed)
+
+    def aborted(self, committed):
+        """The model's side of an abort whose CONTROL write is timed by the
+        testbench."""
+        block = self.block
         for index in range(committed, len(block.results)):
             old = block.results[index]
             if not old.is_error:
@@ -94,6 +99,39 @@ class Case(gen_cases.Case):
         self.lose_open_frame()
         self.block.reset()
         self.lines.append(f"RSTW {delay:x} {cycles:x}")
+
+    def admitted(self, frames, cycles):
+        """Wait until the given number of frames more have been admitted,
+        then the given number of cycles."""
+        self.lines.append(f"ADM {frames:x} {cycles:x}")
+
+    def step(self):
+        self.lines.append("STEP")
+
+    def end_sweep(self):
+        self.lines.append("END")
+
+    def abort_pair(self, spacing, first_beat, beats, held=False):
+        """CONTROL.ABORT with nothing in flight, the frame's first beat taken
+        first_beat cycles after its access cycle and a second CONTROL.ABORT
+        spacing cycles after it. The rest of the frame arrives after the
+        second abort has taken effect, so it is discarded. A first beat that
+        may still be held for admission when the second abort takes effect
+        may be kept and decode instead, which the model takes as its result."""
+        self.block.write(blk.CONTROL, 1)
+        self.lines.append(f"AB2 {spacing:x} {first_beat:x}")
+        self.lines.append(f"F {len(beats):x}")
+        for tdata, tlast, tuser in beats:
+            self.lines.append(f"B {tdata:016x} {tlast:x} {tuser:06x}")
+        if held:
+            for beat in beats:
+                self.block.beat(*beat)
+            self.may_abort(len(self.block.results) - 1)
+            return
+        self.block.beat(*beats[0])
+        self.aborted(len(self.block.results))
+        for beat in beats[1:]:
+            self.block.beat(*beat)
 
     # memories
     def read_memory(self, memory, address, alternative=None):
@@ -833,6 +871,167 @@ def reset_mem_write():
     return case
 
 
+def new_words(rng, old, bits):
+    """Four random data words, each unlike its old value, so that a read
+    tells the old word from the new one."""
+    while True:
+        words = [int(rng.integers(0, 1 << bits)) for _ in range(4)]
+        if all(word != (old >> (32 * index)) & MASK32 for index, word in enumerate(words)):
+            return sum(word << (32 * index) for index, word in enumerate(words))
+
+
+def check_memory(case, memory, words, target, new):
+    """Every word unchanged but the target, which holds its old or its new
+    value, each with clean check bits."""
+    for address in range(words):
+        case.read_memory(memory, address, alternative=new if address == target else None)
+
+
+def reset_write_load():
+    case = Case("reset_write_load", "reset between edges of a generator write while the other slot loads",
+                seed=463)
+    case.plusargs = "+src_gap=0 +sink_stall=0"
+    ebch = setup(case, 0, "ebch128", 0, 1024)
+    case.load_slot(1, ebch, 0)
+    rng = np.random.default_rng(463)
+    frames = [iter(random_frames(ebch, 3.0, 400, 4630 + slot)) for slot in range(2)]
+
+    # Both slots hold the (128,64) code, so a job on either loads 64 rows
+    # from its admission on, and the offsets start the write at points
+    # spread over the first 60 cycles after the admission
+    case.notes.append("Each sweep steps the reset through every edge of the write and stops "
+                      "at the first reset after its end.")
+    for written, address in ((1, 42), (0, 21)):
+        other = 1 - written
+        new = new_words(rng, ebch.rows[address], 32)
+        for offset in (4, 20, 36, 52):
+            case.comment(f"slot {written} row {address} written {offset} cycles after a slot {other} "
+                         "job is admitted")
+            for delay in range(24):
+                case.step()
+                case.comment(f"reset a quarter period after edge {delay} of the write")
+                case.write(blk.SLOT_CTRL[written], 0)
+                case.write(blk.MEM_ADDR, address | (written << 16))
+                for index in range(4):
+                    case.write(blk.MEM_DATA[index], (new >> (32 * index)) & MASK32)
+                for _ in range(2):
+                    case.send(next(frames[other]), other, 1024, dec.STOP_OFF)
+                case.admitted(1, offset)
+                case.reset_in_write(delay, 2)
+                check_memory(case, written, 64, address, new)
+                case.memory_write(written, address, ebch.rows[address])
+                case.configure_slot(0, ebch, 0)
+                case.configure_slot(1, ebch, 0)
+                for slot in range(2):
+                    case.send(next(frames[slot]), slot, 128, dec.STOP_BGWG)
+                case.sync()
+            case.end_sweep()
+    case.read(blk.RESULTS)
+    return case
+
+
+def reset_write_pattern():
+    case = Case("reset_write_pattern", "reset between edges of a pattern write while jobs read the table",
+                seed=467)
+    case.plusargs = "+src_gap=0 +sink_stall=0"
+    ebch = setup(case, 0, "ebch128", 0, 1024)
+    golay = shared_slot(case)
+    masks = patterns.read_table("ebch128")
+    rng = np.random.default_rng(467)
+    long_frames = iter(random_frames(ebch, 3.0, 400, 4670))
+    short_frames = iter(random_frames(golay, 3.0, 200, 4671))
+    address = 77
+    spare = 201
+    new = new_words(rng, case.pattern_data(address, masks), 24)
+    case.notes.append("Each sweep steps the reset through every edge of the write and stops "
+                      "at the first reset after its end.")
+
+    # The second frame is admitted once the first job tests patterns, which
+    # at budget 1,024 with stop off it does for 256 cycles. A write of the
+    # same data to another word just before takes the port's one cycle in
+    # 16, so the second sweep's write waits for the next one.
+    for lead in (False, True):
+        case.comment(f"pattern word {address} written 40 cycles after a job starts testing patterns"
+                     + (f", just after a write of word {spare}" if lead else ""))
+        for delay in range(24):
+            case.step()
+            case.comment(f"reset a quarter period after edge {delay} of the write")
+            for index in range(4):
+                case.write(blk.MEM_DATA[index], (new >> (32 * index)) & MASK32)
+            case.write(blk.MEM_ADDR, (spare if lead else address) | (dec.MEM_PATTERN << 16))
+            for _ in range(3):
+                case.send(next(long_frames), 0, 1024, dec.STOP_OFF)
+            case.admitted(2, 40)
+            if lead:
+                case.write(blk.MEM_CMD, blk.CMD_WRITE)
+                case.write(blk.MEM_ADDR, address | (dec.MEM_PATTERN << 16))
+            case.reset_in_write(delay, 2)
+            check_memory(case, dec.MEM_PATTERN, 256, address, new)
+            for word in (spare, address) if lead else (address,):
+                case.memory_write(dec.MEM_PATTERN, word, case.pattern_data(word, masks))
+            case.configure_slot(0, ebch, 0)
+            case.configure_slot(1, golay, 0)
+            case.send(next(long_frames), 0, 1024, dec.STOP_BGWG)
+            case.send(next(short_frames), 1, 128, dec.STOP_BGWG)
+            case.sync()
+        case.end_sweep()
+    case.read(blk.RESULTS)
+    return case
+
+
+def abort_twice():
+    case = Case("abort_twice", "abort with nothing in flight, a first beat, and a second abort 2 to 8 "
+                "cycles after the first", seed=447)
+    case.plusargs = "+src_gap=0 +sink_stall=0"
+    ebch = setup(case, 1, "ebch128", 0, 1024)
+    golay = codes.get("golay24")
+    case.load_slot(0, golay, 0)
+    golay_frames = iter(random_frames(golay, 3.0, 40, 4470))
+    ebch_frames = iter(random_frames(ebch, 3.0, 20, 4471))
+    case.write(blk.IRQ_ENABLE, blk.IRQ_ABORT_DONE)
+    counters = (blk.ERRORS, blk.BEATS_DISCARDED, blk.IRQ_STATUS)
+
+    # The first abort has completed when the first beat is taken, 2 cycles
+    # after its write. A beat taken in the cycle before a second abort takes
+    # effect may or may not have been admitted by then, because the
+    # specification does not give the cycle of admission, so at spacing 2 the
+    # frame is either aborted or kept. Every later spacing finds it in flight.
+    for label, slot, frames, budget in (("Golay", 0, golay_frames, 128), ("(128,64)", 1, ebch_frames, 1024)):
+        for spacing in range(2, 9):
+            held = spacing == 2
+            case.comment(f"{label} frame taken 2 cycles after the first abort, second abort {spacing} "
+                         "cycles after the first")
+            for addr in (blk.BEATS_DISCARDED, blk.ERRORS, blk.RESULTS):
+                case.write(addr, 0)
+            case.write(blk.IRQ_STATUS, blk.IRQ_MASK)
+            beats = case.frame(next(frames), slot, budget, dec.STOP_BGWG)
+            case.abort_pair(spacing, 2, beats, held)
+            if held:
+                case.comment("decoding, or done and idle within 5 cycles")
+                case.wait(3)
+                case.read_either(blk.STATUS, 0x1, 0x0, 0x7)
+                case.sync()
+                case.comment("kept and decoded, or aborted with the rest of the frame discarded")
+                aborted = (1, len(beats) - 1, case.block.irq_status | blk.IRQ_JOB_ERROR)
+                for addr, other in zip(counters, aborted):
+                    case.read_either(addr, case.block.read(addr)[0], other)
+            else:
+                case.comment("pending or done right after, done and idle within 5 cycles")
+                case.read_either(blk.STATUS, 0x5, 0x0, 0x7)
+                case.expect_status(0x0, 0x7)
+                case.sync()
+                for addr in counters:
+                    case.read(addr)
+            case.read(blk.RESULTS)
+            case.read(blk.STATUS)
+            case.irq()
+            case.comment("the next frame decodes")
+            case.send(next(frames), slot, budget, dec.STOP_BGWG)
+            case.sync()
+            case.read(blk.RESULTS)
+    return case
+
+
 # -----------------------------------------------------------------------------
 # Configuration and protocol errors
 # -----------------------------------------------------------------------------
@@ -1332,6 +1531,9 @@ CASES = {
     "reset_mid": reset_mid,
     "reset_sweep": reset_sweep,
     "reset_mem_write": reset_mem_write,
+    "reset_write_load": reset_write_load,
+    "reset_write_pattern": reset_write_pattern,
+    "abort_twice": abort_twice,
     "error_mix": error_mix,
     "reload_live": reload_live,
     "regs_irq": regs_irq,

@@ -63,6 +63,12 @@ module tb_apb_master
     requested++;
   endfunction
 
+  // Transfers posted and not yet completed, at most two. A second one goes
+  // from the access phase of the first straight into its setup phase.
+  function automatic int unsigned outstanding();
+    return requested - completed;
+  endfunction
+
   // A reset drops the transfer, which then ends with the reset response
   task automatic collect(output logic [APB_DATA_W-1:0] read_data, output logic error);
     while (completed != requested) @(negedge clk);
@@ -113,6 +119,15 @@ module tb_apb_master
             completed      <= completed + 1;
             done           <= 1'b1;
             state          <= APB_IDLE;
+            if (requested - completed > 1) begin
+              psel          <= 1'b1;
+              pwrite        <= request_write;
+              paddr         <= request_addr;
+              pwdata        <= request_data;
+              pstrb         <= request_strb;
+              transfer_prot <= request_prot;
+              state         <= APB_SETUP;
+            end
           end
         end
       endcase

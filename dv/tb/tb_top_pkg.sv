@@ -63,7 +63,11 @@ package tb_top_pkg;
     CMD_IRQ,
     CMD_SINK,
     CMD_SENT,
-    CMD_PROT
+    CMD_PROT,
+    CMD_ADMIT,
+    CMD_ABORT_PAIR,
+    CMD_STEP,
+    CMD_SWEEP_END
   } command_e;
 
   typedef struct {
@@ -97,6 +101,21 @@ package tb_top_pkg;
   } result_t;
 
   localparam int MaxResultBeats = 4;
+
+  // Each sweep is one or more STEP blocks closed by END
+  function automatic string sweep_error(input command_t commands[$]);
+    bit open;
+    open = 0;
+    foreach (commands[i]) begin
+      if (commands[i].kind == CMD_STEP) open = 1;
+      if (commands[i].kind == CMD_SWEEP_END) begin
+        if (!open) return $sformatf("stim.txt line %0d: END without STEP", commands[i].line);
+        open = 0;
+      end
+    end
+    if (open) return "stim.txt ends inside a sweep, with no END";
+    return "";
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Status word
@@ -429,6 +448,33 @@ package tb_top_pkg;
             end
             command.kind = CMD_SENT;
           end
+          "ADM": begin
+            if (fields != 3 || !got || value[0] == 0 || value[0] > 64'hff
+                || value[1] > 64'hffff) begin
+              void'(set_error("stim.txt", line, text));
+              break;
+            end
+            command.kind  = CMD_ADMIT;
+            command.count = 32'(value[0]);
+            command.delay = 32'(value[1]);
+          end
+          "AB2": begin
+            if (fields != 3 || !got || value[0] < 2 || value[0] > 64'hff || value[1] == 0
+                || value[1] > value[0]) begin
+              void'(set_error("stim.txt", line, text));
+              break;
+            end
+            command.kind  = CMD_ABORT_PAIR;
+            command.delay = 32'(value[0]);
+            command.count = 32'(value[1]);
+          end
+          "STEP", "END": begin
+            if (fields != 1) begin
+              void'(set_error("stim.txt", line, text));
+              break;
+            end
+            command.kind = keyword == "STEP" ? CMD_STEP : CMD_SWEEP_END;
+          end
           "FLIP": begin
             if (fields != 4 || !got || value[0] > 2
                 || value[1] >= 64'(value[0] == 2 ? PAT_WORDS : GEN_ROWS)
@@ -457,7 +503,11 @@ package tb_top_pkg;
               "stim.txt line %0d: RSTA must be followed by one F and one APB command",
               commands[i].line
           );
+        if (error == "" && commands[i].kind == CMD_ABORT_PAIR
+            && (i + 1 >= commands.size() || commands[i+1].kind != CMD_FRAME))
+          error = $sformatf("stim.txt line %0d: AB2 must be followed by one F", commands[i].line);
       end
+      if (error == "") error = sweep_error(commands);
       return error == "";
     endfunction
 

@@ -350,6 +350,9 @@ package tb_grand_pkg;
           "PROT":        limit = {8};
           "SINK":        limit = {2, 64'h1_0000};
           "FLIP":        limit = {64'(COL_ROWS), 64'(COL_ROW_W)};
+          "ADM":         limit = {64'h100, 64'h1_0000};
+          "AB2":         limit = {64'h100, 64'h100};
+          "STEP", "END": limit = {};
           default: begin
             note("stim.txt", entry, "unknown command");
             break;
@@ -413,15 +416,31 @@ package tb_grand_pkg;
             command.data  = value[0][APB_DATA_W-1:0];
             command.count = 32'(value[1]);
           end
+          "ADM": begin
+            command.kind  = CMD_ADMIT;
+            command.delay = 32'(value[1]);
+          end
+          "AB2": begin
+            command.kind  = CMD_ABORT_PAIR;
+            command.delay = 32'(value[0]);
+            command.count = 32'(value[1]);
+          end
+          "STEP": command.kind = CMD_STEP;
+          "END":  command.kind = CMD_SWEEP_END;
           default: begin
             command.kind      = CMD_FLIP;
             command.word      = 32'(value[0]);
             command.bit_index = 32'(value[1]);
           end
         endcase
-        if (command.kind inside {CMD_FRAME, CMD_RESET, CMD_RESET_ACCESS, CMD_RESET_WRITE}
-            && command.count == 0) begin
+        if (command.kind inside {CMD_FRAME, CMD_RESET, CMD_RESET_ACCESS, CMD_RESET_WRITE,
+                                 CMD_ADMIT, CMD_ABORT_PAIR} && command.count == 0) begin
           note("stim.txt", entry, "zero count");
+          break;
+        end
+        if (command.kind == CMD_ABORT_PAIR && (command.delay < 2 || command.count > command.delay))
+        begin
+          note("stim.txt", entry, "abort spacing below 2 or below the first beat's delay");
           break;
         end
         commands.push_back(command);
@@ -434,7 +453,11 @@ package tb_grand_pkg;
               "stim.txt line %0d: RSTA must be followed by one F and one APB command",
               commands[i].line
           );
+        if (error == "" && commands[i].kind == CMD_ABORT_PAIR
+            && (i + 1 >= commands.size() || commands[i+1].kind != CMD_FRAME))
+          error = $sformatf("stim.txt line %0d: AB2 must be followed by one F", commands[i].line);
       end
+      if (error == "") error = sweep_error(commands);
       return error == "";
     endfunction
 

@@ -131,6 +131,32 @@ class Case:
     def may_abort(self, first):
         self.either.update(range(first, len(self.block.results)))
 
+    def admitted(self, frames, cycles):
+        """Wait until the given number of frames more have been admitted,
+        then the given number of cycles."""
+        self.lines.append(f"ADM {frames:x} {cycles:x}")
+
+    def step(self):
+        self.lines.append("STEP")
+
+    def end_sweep(self):
+        self.lines.append("END")
+
+    def abort_pair(self, spacing, first_beat, beats):
+        """CONTROL.ABORT with nothing in flight, the frame's first beat taken
+        first_beat cycles after its access cycle and a second CONTROL.ABORT
+        spacing cycles after it. The rest of the frame arrives after the
+        second abort has taken effect, so it is discarded."""
+        self.block.write(blk.CONTROL, 1)
+        self.lines.append(f"AB2 {spacing:x} {first_beat:x}")
+        self.lines.append(f"F {len(beats):x}")
+        for tdata, tlast, tuser in beats:
+            self.lines.append(f"B {tdata:016x} {tlast:x} {tuser:05x}")
+        self.block.beat(*beats[0])
+        self.block.abort(len(self.block.results))
+        for beat in beats[1:]:
+            self.block.beat(*beat)
+
     # memory and slots
     def memory_write(self, slot, position, data):
         self.write(blk.MEM_ADDR, position | (slot << 16))
@@ -1615,6 +1641,103 @@ def directed_reset_write():
     return case
 
 
+def directed_reset_write_load(offsets=(16, 32, 48, 64)):
+    case = Case("directed_reset_write_load", "reset between edges of a column write while the other slot "
+                "gathers", seed=593)
+    case.plusargs = ["+src_gap=0", "+sink_stall=0"]
+    case.notes.append("Each sweep steps the reset through every edge of the write and stops at the first "
+                      "reset after its end.")
+    streamed = code_set.ebch256()
+    written = code_set.random256()
+    case.load_slot(0, streamed)
+    case.load_slot(1, written)
+    codes = (streamed, written)
+    frames = [iter(sweep(streamed, (8,), 1000, 593)), iter(sweep(written, (6,), 400, 594))]
+    position = 75
+    row, lane = divmod(position, 8)
+    old = written.columns[position]
+    new = old
+    while new == old:
+        new = int(case.rng.integers(0, 1 << 32))
+
+    # Every write is a whole row, so a write that lands elsewhere changes
+    # the same lane of another row, if not all of it
+    checked = [(1, 8 * row + other) for other in range(8)]
+    checked += [(slot, 8 * other + lane) for slot in range(2) for other in range(32) if (slot, other) != (1, row)]
+
+    # The gather of an n = 256 job reads 32 rows once its 32 beats are in
+    # and ranked, and the offsets start the write before, during and after it
+    for offset in offsets:
+        case.comment(f"slot 1 column {position} written {offset} cycles after a slot 0 job is admitted")
+        for delay in range(49):
+            case.step()
+            case.comment(f"reset a quarter period after edge {delay} of the write")
+            case.write(blk.SLOT_CTRL[1], 0)
+            case.write(blk.MEM_ADDR, position | (1 << 16))
+            case.write(blk.MEM_DATA, new)
+            for _ in range(2):
+                case.send(next(frames[0]), 0, 64)
+            case.admitted(1, offset)
+            case.reset_in_write(delay, 2)
+            case.comment("the column holds its old or its new value, every other column is unchanged")
+            for slot, column in checked:
+                if (slot, column) == (1, position):
+                    case.write(blk.MEM_ADDR, position | (1 << 16))
+                    case.write(blk.MEM_CMD, blk.CMD_READ)
+                    case.read_either(blk.MEM_DATA, old, new)
+                    case.read(blk.MEM_STATUS)
+                else:
+                    case.memory_read(slot, column)
+            case.memory_write(1, position, old)
+            for slot in range(2):
+                case.write(blk.SLOT_GEOM[slot], blk.geom_word(codes[slot].n, codes[slot].r))
+                case.write(blk.SLOT_CTRL[slot], 1)
+            for slot in range(2):
+                case.send(next(frames[slot]), slot, 64)
+            case.sync()
+        case.end_sweep()
+    case.read(blk.RESULTS)
+    return case
+
+
+def directed_abort_twice():
+    case = Case("directed_abort_twice", "abort with nothing in flight, a first beat in the next cycle, and "
+                "a second abort 2 to 12 cycles after the first", seed=797)
+    case.plusargs = ["+src_gap=0", "+sink_stall=0"]
+    golay = code_set.golay24()
+    wide = code_set.random256()
+    case.load_slot(0, golay)
+    case.load_slot(1, wide)
+    frames = [iter(sweep(golay, (4,), 60, 797)), iter(sweep(wide, (6,), 60, 798))]
+    case.write(blk.IRQ_ENABLE, blk.IRQ_ABORT_DONE)
+
+    # The first beat arrives in the cycle in which the first abort takes
+    # effect, so it is held and kept. It is admitted in the next cycle, once
+    # that abort has completed, so the second abort finds it in flight.
+    for label, slot in (("golay24", 0), ("random256", 1)):
+        for spacing in range(2, 13):
+            case.comment(f"{label} frame taken in the cycle after the first abort, second abort {spacing} "
+                         "cycles after the first")
+            for addr in (blk.BEATS_DISCARDED, blk.ERRORS, blk.RESULTS):
+                case.write(addr, 0)
+            case.write(blk.IRQ_STATUS, blk.IRQ_MASK)
+            case.abort_pair(spacing, 1, case.frame_beats(next(frames[slot]), slot, 64))
+            case.comment("pending or done right after, done and idle within 11 cycles")
+            case.read_either(blk.STATUS, 0x5, 0x0, 0x7)
+            case.wait(6)
+            case.expect_register(blk.STATUS, 0x0, 0x1F)
+            case.sync()
+            case.read(blk.IRQ_STATUS)
+            case.irq()
+            for addr in (blk.BEATS_DISCARDED, blk.ERRORS, blk.RESULTS):
+                case.read(addr)
+            case.comment("the next frame decodes")
+            case.send(next(frames[slot]), slot, 64)
+            case.sync()
+            case.read(blk.RESULTS)
+    return case
+
+
 # -----------------------------------------------------------------------------
 # Specification audit
 # -----------------------------------------------------------------------------
@@ -2116,6 +2239,7 @@ CASES = {
     "directed_interrupt": directed_interrupt,
     "directed_reset": directed_reset,
     "directed_reset_write": directed_reset_write,
+    "directed_reset_write_load": directed_reset_write_load,
     "directed_high_bits": directed_high_bits,
     "directed_capture": directed_capture,
     "directed_gather_pending": directed_gather_pending,
@@ -2125,6 +2249,7 @@ CASES = {
     "directed_ecc_uncorrectable_saturate": directed_ecc_uncorrectable_saturate,
     "directed_register_access": directed_register_access,
     "directed_abort_bound": directed_abort_bound,
+    "directed_abort_twice": directed_abort_twice,
     "directed_max_weight": directed_max_weight,
 }
 
