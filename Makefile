@@ -429,13 +429,15 @@ FORMAL_JOBS    := $(sort $(wildcard $(FORMAL_SRC)/*/*.sby))
 
 # Every task of every proof file runs as a process of its own, JOBS at a time,
 # each within FORMAL_TIMEOUT seconds, and formal.py reports every task, so a
-# task cut off by the limit has no verdict and fails.
+# task cut off by the limit has no verdict and fails. Each task names its own
+# work folder, because tasks of one file under a common prefix share one
+# status database, which breaks when two of them write it at once.
 #   formal_task JOB [TASK]
 formal_task = job=$$1; task=$${2:-}; name=$$(basename $$(dirname $$job)); \
   label=$$name$${task:+_$$task}; log=$(abspath $(FORMAL_DIR))/$$label.log; \
   echo "formal $$label"; rc=0; \
   (cd $$(dirname $$job) && timeout --kill-after=10 $(FORMAL_TIMEOUT) \
-    sby -f -j 1 --prefix $(abspath $(FORMAL_DIR))/$$name $$(basename $$job) $$task) \
+    sby -f -j 1 -d $(abspath $(FORMAL_DIR))/$$label $$(basename $$job) $$task) \
     > $$log 2>&1 || rc=$$?; \
   if [ $$rc = 124 ] || [ $$rc = 137 ]; then \
     echo "formal $$label: cut off after $(FORMAL_TIMEOUT) s, see $$log"; \
