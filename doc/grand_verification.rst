@@ -65,8 +65,8 @@ while the testbench keeps four states.
 A case folder holds ``stim.txt``, ``expect.txt`` and, optionally,
 ``plusargs.txt``, in the format of the decoder's cases (Hondo-OSD
 verification, section 1.2). The differences are listed in the following
-table. Every other command (W, WS, WE, R, R2, F, S, Q, C, IRQ, SINK, RST, RSTA
-and RSTW) keeps its meaning.
+table. Every other command (W, WS, WE, R, R2, F, S, Q, C, IRQ, SINK, RST, RSTA,
+RSTW, ADM, AB2, STEP and END) keeps its meaning.
 
 =======================  ======================================================
 Line                     Meaning in this testbench

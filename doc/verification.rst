@@ -70,6 +70,15 @@ RSTA cycles               As RST, with the next two commands (one F and one
                           APB command) presented together after reset
 RSTW edge cycles          Write MEM_CMD.WRITE and assert ``rst_n`` during the
                           transfer, then hold it low for the given cycles
+ADM frames cycles         Wait until the given number of further frames have
+                          been admitted, then the given cycles
+AB2 spacing beat          Two CONTROL.ABORT writes whose access cycles are
+                          spacing cycles apart, with the first beat of the
+                          next F taken beat cycles after the first access
+STEP, END                 Open one step of a sweep of RSTW resets, and close
+                          the sweep. Steps after the first whose reset fell
+                          after the write completed are skipped with their
+                          results
 ========================  ====================================================
 
 Queuing a frame does not block, so the APB commands that follow run while the
