@@ -113,15 +113,17 @@ the slow (WC) and fast (BC) corners.
 | (128,64) results equal to the model | 3,000 frames, 1 to 5 dB | 3,000 of 3,000, random backpressure | make test |
 | Golay frame errors, 128 patterns, 3 dB, 20,000 frames | ≤ 1.05 times exhaustive ML | 250 against 247 with ML ties to the lowest message (1.0121), and against an expected 247.2 with ML ties broken at random (1.0115) | make accept-ml |
 | Certified frames differing from exhaustive ML | 0 | 0 of 15,189 (Golay and (15,7,5), BGWG and GMD, B = 3, 4, 5) | make accept-ml |
-| Worst setup slack after synthesis, whole design | ≥ 0 ps | 0.0 ps by the layout estimate, +75.1 ps with ideal clocks | make synth |
+| Worst setup slack after synthesis, whole design | ≥ 0 ps | +3.0 ps by the layout estimate, +99.7 ps with ideal clocks | make synth |
 | Worst setup slack, reduction loop alone | ≥ 0 ps | +298.0 ps by the layout estimate, +355.5 ps with ideal clocks | make synth TOP=hdo_gje_pivot |
-| Cells, flops and area after synthesis | | 180,909 cells, 31,564 flops, 30,994 µm² (187,910, 36,847 and 32,619 µm² with the candidate codewords in the metric and stop pipelines) | make synth |
-| Worst setup slack, routed, WC and BC | ≥ 0 ps | +164.8 ps and +759.1 ps, no negative path | make pnr |
-| Worst hold slack, routed, WC and BC | ≥ 0 ps | +47.0 ps and +12.8 ps, no negative path | make pnr |
-| Routing | Every net, no DRC violation | 0 of 205,697 nets unrouted, 0 router DRC violations, 199,142 cells and 3 macros, 47.2 % utilization | make pnr |
+| Cells, flops and area after synthesis | | 181,201 cells, 31,691 flops, 31,032 µm² (187,910, 36,847 and 32,619 µm² with the candidate codewords in the metric and stop pipelines) | make synth |
+| Worst setup slack, routed, WC and BC | ≥ 0 ps | +240.6 ps and +808.5 ps, no negative path | make pnr |
+| Worst hold slack, routed, WC and BC | ≥ 0 ps | +52.6 ps and +17.7 ps, no negative path | make pnr |
+| Routing | Every net, no DRC violation | 0 of 206,930 nets unrouted, 0 router DRC violations, 200,384 cells and 3 macros, 47.4 % utilization | make pnr |
 | Routed netlist against the RTL | Proved equal | Equivalent on 771 compare points (outputs and macro pins) | make pnr (make equiv) |
 | Synthesized netlist, Golay case with backpressure | Passes | ``golay_bgwg``, 100 of 100 results | make pnr (make gate-test) |
 | Synthesized netlist from X | Every control output known out of reset | Both streams' valid and ready, TLAST, PREADY, PSLVERR and IRQ known from reset on | make pnr (make gate-test) |
+| Reset a quarter cycle after each edge of a MEM_CMD write, on both slots while the other slot loads rows and on the pattern table while candidates read it | The write performed whole at its own address or not at all, no other word changed | Every step of ``reset_write_load`` and ``reset_write_pattern`` until the write had completed, every word read back as expected, and no RAM pin or pin-flop input moving between edges in any test | make test |
+| Two aborts 2 to 8 cycles apart, the first with nothing in flight, ``m_axis_tready`` high | As specified in section 10, no checker firing | All 7 spacings (``abort_twice``) | make test |
 | Ranking time, 128 symbols | about 70 cycles | 71 cycles | make test (rank unit test) |
 | Reduction time | one column a cycle | columns processed plus 6 cycles | make test (reduction unit test) |
 | Line and branch coverage | ≥ 90 % | 100.0 % of lines, 100.0 % of branches, 23 points excluded with reasons | make coverage |
@@ -130,8 +132,7 @@ the slow (WC) and fast (BC) corners.
 | Proofs at NMAX = 16, KMAX = 8 | Ranking, reduction, job flow | Reduction and job flow unbounded; ranking in six parts for job lengths 1 to 16 and MAG_BITS 3 to 5, bounded over one whole job, and three joins of their sums (order part and joins unbounded), with one exchange of sums argued by hand | make formal |
 
 The layout run stands for the whole block at full size, with no reduced
-configuration. It was made on the release RTL before a comment in hdo_rank.sv
-was reworded.
+configuration.
 
 The certifications of each stop rule at 1, 3 and 5 dB, out of 600 frames a
 point, are given in the following table (``make accept-ml``).
@@ -153,10 +154,10 @@ every input and output, including those that a flop drives in the full design.
 | hdo_rank | +67.0 ps | +79.1 ps | 17,782 | 4,087 |
 | hdo_gje | +110.0 ps | +164.7 ps | 54,731 | 9,846 |
 | hdo_reenc | +83.0 ps | +134.0 ps | 34,136 | 7,187 |
-| hdo_cand | +2.0 ps | +161.2 ps | 27,797 | 1,254 |
+| hdo_cand | +5.0 ps | +147.7 ps | 27,822 | 1,254 |
 | hdo_metric | +2.0 ps | +38.1 ps | 15,020 | 2,328 |
 | hdo_stop | +35.0 ps | +346.5 ps | 28,319 | 3,115 |
-| hdo_ctrl | +107.0 ps | +130.7 ps | 9,814 | 2,162 |
+| hdo_ctrl | +62.0 ps | +130.3 ps | 10,205 | 2,290 |
 
 The pattern budget of each code, chosen against a loss of 1 % of the coding
 gain of the full table (thesis section 3.2), is given in the following table.
@@ -176,17 +177,19 @@ fails, and none of them is a data corruption or a hang.
 | Issue | Reason |
 |---|---|
 | The ranking proof for lengths 5 to 16 rests on one step argued by hand, not by the solver: the histogram summed over the levels above a level L equals the number of positions at a level above L | No solver gave a verdict on this exchange of sums in the forms tried (Hondo-OSD verification, section 6.2), and whole-job checks of these lengths gave none in 45 minutes. The ranking checker (a_reference_ranks) checks the ranks in every simulation |
-| Synthesis meets by the layout estimate with no margin (0.0 ps, codeword rebuild of the stop unit), and hdo_cand, hdo_metric and hdo_ingest alone by 2.0 ps | The routed block meets with +164.8 ps at WC |
-| Hold slack at BC is +12.8 ps, and BC times the RAM macros with their single Liberty corner | The platform gives the macros one timing corner only |
+| Synthesis meets by the layout estimate with a margin of 3.0 ps, and hdo_metric and hdo_ingest alone by 2.0 ps | The routed block meets with +240.6 ps at WC |
+| Hold slack at BC is +17.7 ps, and BC times the RAM macros with their single Liberty corner | The platform gives the macros one timing corner only |
 | DRC is the router's count only | No separate DRC or LVS deck was run on the GDS |
 | The equivalence proof runs with the control rule off, so glitches on clock and clear nets are not checked | With the rule on, the checker gives no answer on the reset synchronizer's last flop |
 | The netlist testbench (dv/gate) is not part of make lint | It compiles only against a synthesized netlist and the kit's cell models |
-| 31,564 flops against about 25,000 in the plan | The candidate codewords are gone from the metric and stop pipelines; the remaining difference was not broken down further |
+| 31,691 flops against about 25,000 in the plan | The candidate codewords are gone from the metric and stop pipelines; the remaining difference was not broken down further |
 | (128,64) is not shown to be within a loss of ML | Exhaustive ML is out of reach and the lower bound on ML errors is too weak, so the sizing keeps the full table |
 | GMD seldom certifies between 1 and 5 dB, even on the frame's largest magnitude | At the quantizer scale the largest magnitude is at or near 31 in most frames; the GMD cases add frames at 7 to 13 dB so that the stop path is exercised |
 | The near-ML figure depends on the ML tie rule | Counting every tie against the sent word as an ML success gives 234 errors and a ratio of 1.068 |
 | ``abort_sweep`` and ``abort_ecc_commit`` accept either the decoded or the aborted result for jobs near the abort | Which jobs an abort reaches depends on timing that the ports do not show; ``abort_stages`` checks the stage-controlled aborts exactly |
 | The testbench checks an erroring register read (RE) for PSLVERR only, not for the zero data that an unmapped read returns | The decoder's testbench is kept as released; the ORBGRAND block's testbench, which grew from it, checks both |
+| A pulse on ``rst_n`` that spans no rising clock edge clears the logic but not the state reset from the RAM reset (the load sequencer, the port takes and the pattern request), and can leave the load sequencer waiting until an abort | Shorter than the specification's minimum reset of two cycles. The RAM reset is synchronous on both edges, so that no RAM pin or pin-flop input moves between edges |
+| A reset that falls close to a clock edge is not simulated with gate delays, so a capture of a moving input by the request flops is argued, not tested | Every access starts from state that the asynchronous reset clears, and a write's address and data are held before its take (design review section 6) |
 
 ## 6 ORBGRAND block
 
@@ -261,17 +264,19 @@ computes for every frame.
 | Latency, n of 16, 24 and 127 (no target) | | at most 27, 31 and 51 cycles over H | make test |
 | Search rate | One head a cycle | 3,126 heads in 3,134 cycles, abandoned at LIM = 64 | make test (search unit test) |
 | Golay frame errors, 3 dB, LIM = 64, 20,000 frames (no limit) | | 269 against 231 for exhaustive ML (1.165), in the model | make cases |
-| Worst setup slack after synthesis | ≥ 0 ps | +4.0 ps by the layout estimate, +54.7 ps with ideal clocks | make synth TOP=hdo_grand_top |
-| Cells, flops and area after synthesis | | 164,530 cells, 22,309 flops, 25,496 µm² | make synth TOP=hdo_grand_top |
-| Worst setup slack, routed, WC and BC | ≥ 0 ps | +186.7 ps and +770.9 ps | make pnr |
-| Worst hold slack, routed, WC and BC | ≥ 0 ps | +57.3 ps and +17.5 ps | make pnr |
-| Routing | Every net, no DRC violation | 0 of 180,254 nets unrouted, 0 router DRC violations, 178,518 cells and 2 macros, 47.6 % utilization | make pnr |
+| Worst setup slack after synthesis | ≥ 0 ps | +10.0 ps by the layout estimate, −54.5 ps with ideal clocks (known issue) | make synth TOP=hdo_grand_top |
+| Cells, flops and area after synthesis | | 164,806 cells, 22,321 flops, 25,584 µm² | make synth TOP=hdo_grand_top |
+| Worst setup slack, routed, WC and BC | ≥ 0 ps | +154.6 ps and +764.9 ps | make pnr |
+| Worst hold slack, routed, WC and BC | ≥ 0 ps | +64.3 ps and +16.5 ps | make pnr |
+| Routing | Every net, no DRC violation | 0 of 182,550 nets unrouted, 0 router DRC violations, 180,812 cells and 2 macros, 48.1 % utilization | make pnr |
 | Routed netlist against the RTL | Proved equal | Proved equivalent one way, after a reset of 2 cycles or more: every behavior of the routed netlist is one of the RTL's, by a chain of proofs through the synthesized netlist with the search enumerator proved apart | make pnr (make equiv TOP=hdo_grand_top) |
 | Synthesized netlist, ``directed_codes`` with backpressure | Passes | 80 of 80 results | make pnr (make gate-test TOP=hdo_grand_top) |
 | Synthesized netlist from X | Every control output known out of reset | Known from reset on | make pnr (make gate-test TOP=hdo_grand_top) |
+| Reset a quarter cycle after each edge of a column write while the other slot's jobs read rows | The write performed whole or not at all, no other row changed | Every step of ``directed_reset_write_load`` until the write had completed, columns read back as expected, and no RAM pin or pin-flop input moving between edges in any test | make test |
+| Two aborts 2 to 12 cycles apart, the first with nothing in flight, ``m_axis_tready`` high | As specified in section 10, no checker firing | All 11 spacings (``directed_abort_twice``) | make test |
 | Line and branch coverage | ≥ 90 % | 99.9 % of lines, 99.6 % of branches, 88 points excluded with reasons | make coverage |
 | Cover points of the test plan | All | 35 of 35 | make coverage |
-| Proofs at n = 16, r = 4 (and n = 17) | Order, count, syndromes, jobs | Job flow unbounded; search syndromes and records unbounded; enumerator unbounded at n = 16 and 17 for every LIM up to 127, nine-part heads included: each head's rank equals the heads emitted before it, every head below the bound is emitted, the head count and the walk length | make formal |
+| Proofs at n = 16, r = 4 (and n = 17) | Order, count, syndromes, jobs | Job flow unbounded; search syndromes and records unbounded; enumerator unbounded at n = 16 and 17 for every LIM up to 127, nine-part heads included: each head's rank equals the heads emitted before it, every head below the bound is emitted, the head count and the walk length; at n = 16, with the reset free in every cycle, the enumerator is idle in reset and its unreset registers hold | make formal |
 | Mutants | 30 drawn over the block's units, at most 2 waived | 27 killed, 1 proved equivalent (identical elaborated netlists), 2 waived (30 rows) | make mutants |
 
 ### 6.4 Known issues
@@ -281,11 +286,10 @@ is a data corruption or a hang.
 
 | Issue | Reason |
 |---|---|
-| The routed netlist is proved equivalent to the RTL, not equal: one way, from a reset of 2 cycles or more, in parts through the synthesized netlist, with one link between the parts argued from the RTL, no check for glitches on clock and reset nets, and the RAM macros compared at their pins | The search enumerator's constant tables give a flat reference of the whole block of 232,175,556, over the checker's limit, so synthesis keeps the enumerator apart and each part is proved alone (doc/grand_verification.rst section 9.4) |
+| The routed netlist is proved equivalent to the RTL, not equal: one way, from a reset of 2 cycles or more, in parts through the synthesized netlist, with the link between the parts proved on the RTL at n = 16 only (the enumerator's unreset registers hold through a reset of the search), no check for glitches on clock and reset nets, and the RAM macros compared at their pins | The search enumerator's constant tables give a flat reference of the whole block of 232,175,556, over the checker's limit, so synthesis keeps the enumerator apart and each part is proved alone (doc/grand_verification.rst section 9.4) |
 | The enumerator proof holds at n = 16 and 17 only, from a reset in the first cycle | Its harness holds a head as a mask of the parts 9 to 17; longer codes and a reset in mid-walk are checked by the simulation assertions only |
 | Synthesis meets with +4.0 ps by the layout estimate, at high effort | At the default effort the ideal-clock slack fell to −50.9 ps after a change of one constant, on the enumerator loop, which starts at flops with fan-outs of 75 to 87; the worst path by the estimate is the context select of the search's column read. The routed block meets with +186.7 ps at WC |
-| The units name pipeline stages with both prefixes and suffixes, and the bank size and the slot count are derived or written in several places | Left as they are in the release, whose netlist is proved |
-| Hold slack at BC is +17.5 ps, with the RAM macros timed from their one Liberty corner | As for the decoder |
+| Hold slack at BC is +16.5 ps, with the RAM macros timed from their one Liberty corner | As for the decoder |
 | The search unit holds about half of the block's cells | The enumerator keeps every table entry its one-cycle loop reads in flops, which closed the loop's timing |
 | One line and two branch arms of ranking and ingest are not covered | They need a job of one row (n ≤ 8), which the slot check refuses |
 | Four clauses of the specification are not exercised by a test and five only in part, among them the 32-bit counter wrap and the order of a clearing write against an event | They are out of reach of the case commands or of simulation time (doc/grand_verification.rst section 6) |
@@ -293,6 +297,7 @@ is a data corruption or a hang.
 | The latency start point is the record handshake between the search and the result unit | No port shows the end of the older job's search, so the testbench reads that top-level net |
 | The block's ingest and register files repeat the structure of the decoder's (hold register, admission, frame state, byte merge, APB response) | Sharing them would change decoder files, which keep their behavior and netlist |
 | DRC is the router's count only, and the netlist tests run on the synthesized netlist | As for the decoder |
+| A pulse on ``rst_n`` that spans no rising clock edge clears the logic but not the column access state, the ranking unit's claim and its row-read request, which are reset from the RAM reset | Shorter than the specification's minimum reset of two cycles, as for the decoder |
 
 ## 7 Combining buffer
 
@@ -359,14 +364,15 @@ are taken as for the decoder (section 4).
 | COMBINE behind its own process | First beat ≤ 7 cycles after the earlier packet's last beat | 6 cycles worst (``same_process``) | make test |
 | Release meetings | Outcome of the specification's rule | Every meeting hit and checked: a release at a SOF acceptance, at a commit, with two packets in flight (``release_sweep_one``, ``release_sweep_all``) | make test |
 | Compression loss, extended Golay by exhaustive ML, 20,000 frames | ≤ 0.1 dB: errors at x no more than uncompressed at x − 0.1 dB | two copies, SHIFT 1, x = 0.15 dB: 207 against 223; four copies, SHIFT 2, x = −2.80 dB: 198 against 215 | make cases (model) |
-| Worst setup slack after synthesis | ≥ 0 ps | +22.0 ps by the layout estimate, +33.4 ps with ideal clocks | make synth TOP=hdo_comb_top |
-| Cells, flops and area after synthesis | | 9,165 cells, 2,045 flops, 2,155 µm² and two fakeram7_256x34 macros | make synth TOP=hdo_comb_top |
-| Worst setup slack, routed, WC and BC | ≥ 0 ps | +243.9 ps and +790.3 ps | make pnr |
-| Worst hold slack, routed, WC and BC | ≥ 0 ps | +54.8 ps and +12.4 ps | make pnr |
-| Routing | Every net, no DRC violation | 0 of 11,250 nets unrouted, 0 router DRC violations, 10,917 cells and 2 macros, 48.3 % utilization | make pnr |
+| Worst setup slack after synthesis | ≥ 0 ps | +11.0 ps by the layout estimate, +155.7 ps with ideal clocks | make synth TOP=hdo_comb_top |
+| Cells, flops and area after synthesis | | 9,442 cells, 2,094 flops, 2,160 µm² and two fakeram7_256x34 macros | make synth TOP=hdo_comb_top |
+| Worst setup slack, routed, WC and BC | ≥ 0 ps | +284.8 ps and +839.2 ps | make pnr |
+| Worst hold slack, routed, WC and BC | ≥ 0 ps | +65.3 ps and +19.2 ps | make pnr |
+| Routing | Every net, no DRC violation | 0 of 11,498 nets unrouted, 0 router DRC violations, 11,170 cells and 2 macros, 48.4 % utilization | make pnr |
 | Routed netlist against the RTL | Proved equal | Proved equivalent one way, flat, on 214 compare points (outputs and macro pins), with no reset cycles assumed | make pnr (make equiv TOP=hdo_comb_top) |
 | Synthesized netlist, ``exact_0`` with gaps, backpressure and bit flips | Passes | 9,178 of 9,178 beats | make pnr (make gate-test TOP=hdo_comb_top) |
 | Synthesized netlist from X | Every control output known out of reset | Known from reset on | make pnr (make gate-test TOP=hdo_comb_top) |
+| Reset a quarter cycle after each edge of a packet's bank write-back, on both banks | A write performed whole or not at all, no other word changed | 19 reset points (``reset_write_bank``), banks compared word for word through the RAM models, and no RAM pin or pin-flop input moving between edges in any test | make test |
 | Line and branch coverage | ≥ 90 % | 100.0 % of lines (447), 100.0 % of branches (185), no point excluded | make coverage |
 | Cover points of the test plan | All | 68 of 68 (the test plan's 33 and the checkers' 35) | make coverage |
 | Mutants | 30 drawn over the block's units, at most 2 waived | 29 killed, 1 waived (30 rows) | make mutants |
@@ -384,4 +390,5 @@ is a data corruption or a hang.
 | No case sweeps a table write over a commit cycle, and no case alternates two processes in a COMBINE stream | The commit cycle is checked for every packet by the testbench, and the same-process bound covers the alternating stream |
 | The proofs hold at 2 processes and 4 beats only, from a reset in the first cycles, and rest on lemmas that hold in the proof only | Larger sizes and a reset in mid-traffic are checked by the simulation assertions only |
 | The routed netlist is proved equivalent one way, with no reset cycles assumed, the RAM macros compared at their pins and no check for glitches on clock and clear nets | As for the other blocks |
-| Hold slack at BC is +12.4 ps, with the RAM macros timed from their one Liberty corner, and DRC is the router's count only | As for the other blocks |
+| Hold slack at BC is +19.2 ps, with the RAM macros timed from their one Liberty corner, and DRC is the router's count only | As for the other blocks |
+| A pulse on ``rst_n`` that spans no rising clock edge clears the logic but not the input register's packet state, phase and credits, the write request or the entry file, which are reset from the RAM reset | Shorter than the specification's minimum reset of two cycles, as for the decoder |
