@@ -470,14 +470,14 @@ following table.
 ==========================  ==================================================
 Check                       Result
 ==========================  ==================================================
-Synthesis                   9,165 cells, 2,045 flops, two fakeram7_256x34
-                            macros, worst slack +22.0 ps by the layout
-                            estimate and +33.4 ps with ideal clocks
-Layout                      10,917 cells and 2 macros, 48.3 % utilization,
-                            0 of 11,250 nets unrouted, 0 router DRC
+Synthesis                   9,442 cells, 2,094 flops, two fakeram7_256x34
+                            macros, worst slack +11.0 ps by the layout
+                            estimate and +155.7 ps with ideal clocks
+Layout                      11,170 cells and 2 macros, 48.4 % utilization,
+                            0 of 11,498 nets unrouted, 0 router DRC
                             violations
-Setup slack, WC and BC      +243.9 ps and +790.3 ps
-Hold slack, WC and BC       +54.8 ps and +12.4 ps
+Setup slack, WC and BC      +284.8 ps and +839.2 ps
+Hold slack, WC and BC       +65.3 ps and +19.2 ps
 Equivalence                 Routed netlist against the RTL, flat, 214 compare
                             points (124 output bits and 90 macro pins)
 Netlist reset from X        Every control output known in 8 reset cycles and
@@ -486,7 +486,8 @@ Netlist case                ``exact_0`` with its gaps, stalls and bit flips,
                             9,178 beats equal
 ==========================  ==================================================
 
-These figures are from the release RTL (ID 0x48444310).
+These figures are from the RTL in which the request state behind the bank
+pins takes the RAM reset, with the ID of release 1.0 (0x48444310).
 
 The equivalence is one way: every power-up state of the netlist behaves as
 some state of the RTL, with no reset cycles assumed. Registers are not paired

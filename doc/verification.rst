@@ -1342,16 +1342,18 @@ and the target fails when either test fails or prints none.
 7.3 Results
 -----------
 
-The results of the netlist checks of the release run are given in the
-following table. ``make pnr`` synthesized the block (180,909 cells), laid it
-out at full size (199,142 cells and the three macros) and ran both checks, in
-10.2 minutes on eight cores.
+The results of the netlist checks are given in the following table, from
+the run after the request state behind the RAM pins was moved to the RAM
+reset. ``make pnr`` synthesized the block (181,201 cells), laid it out at full
+size (200,384 cells and the three macros) and ran both checks, in 24 minutes
+with three layout cores on a machine shared with the layout of the ORBGRAND
+block and other runs.
 
 ====================  ============  ========================================  ========================
 Check                 Netlist       Result                                    Make target
 ====================  ============  ========================================  ========================
 Equivalence           Routed        Equivalent, 771 points (102 output bits,  make equiv
-                                    669 macro pins), 94 s
+                                    669 macro pins), 167 s
 Netlist case          Synthesized   Pass, 100 of 100 results of               make gate-test
                                     ``golay_bgwg`` equal to the model's
 Reset from X          Synthesized   Pass, every control output known in       make gate-test
