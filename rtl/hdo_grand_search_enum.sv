@@ -448,11 +448,10 @@ module hdo_grand_search_enum
 
   // Copies of each rem, one per table that it indexes, keep the fan-out of
   // these flops low. Copy 0 of a rem feeds the level's own moves, copy j the
-  // jump by j parts and the last copy the step of the level above. The spread
-  // and refill fields of each table are indexed by sets of their own.
+  // jump by j parts and the last copy the step of the level above. The refill
+  // fields of each table are indexed by a second set.
   localparam int COPIES = SPREAD + 2;
   logic [LEVELS-1:0][COPIES-1:0][PART_W-1:0] rem_copy;
-  logic [LEVELS-1:0][COPIES-1:1][PART_W-1:0] spread_copy;
   logic [LEVELS-1:0][COPIES-1:0][PART_W-1:0] refill_copy;
 
   logic                                      in_bound;
@@ -503,7 +502,6 @@ module hdo_grand_search_enum
       logic   [ PART_W-1:0] step_part;
       logic   [ PART_W-1:0] refill_rem;
       stack_t               fill;
-      stack_t               fill_spread;
       stack_t               fill_refill;
 
       assign above = (level == 0) ? ABOVE_W'(cap) : ABOVE_W'(stack[(level+LEVELS-1)%LEVELS].part);
@@ -514,13 +512,11 @@ module hdo_grand_search_enum
       assign step_part = stack[level].part + PART_W'(1);
       assign refill_rem = rem_copy[level+1][0] - PART_W'(1);
       assign fill = STEP_STACK[below];
-      assign fill_spread = STEP_STACK[spread_copy[level+1][COPIES-1]];
       assign fill_refill = STEP_STACK[refill_copy[level+1][COPIES-1]];
 
       always_comb begin
         move_stack[level][STEP] = fill;
         for (int lower = level + 1; lower < LEVELS; lower++) begin
-          move_stack[level][STEP][lower].info   = fill_spread[lower].info;
           move_stack[level][STEP][lower].refill = fill_refill[lower].refill;
         end
         move_stack[level][STEP][level] = stack[level];
@@ -537,17 +533,14 @@ module hdo_grand_search_enum
         if (j < LEVELS - level) begin : g_open
           localparam stack_table_t JUMP_STACK = jump_table(level, j);
           logic   [PART_W-1:0] least;
-          stack_t              jump_spread;
           stack_t              jump_refill;
 
           assign least = stack[level].info.least[j];
-          assign jump_spread = JUMP_STACK[spread_copy[level][j]];
           assign jump_refill = JUMP_STACK[refill_copy[level][j]];
 
           always_comb begin
             move_stack[level][STEP+j] = JUMP_STACK[rem_copy[level][j]];
             for (int lower = level + 1; lower < LEVELS; lower++) begin
-              move_stack[level][STEP+j][lower].info   = jump_spread[lower].info;
               move_stack[level][STEP+j][lower].refill = jump_refill[lower].refill;
             end
             move_stack[level][STEP+j][level] = stack[level];
@@ -722,7 +715,6 @@ module hdo_grand_search_enum
       stack_q <= '0;
       flags_copy <= '0;
       rem_copy <= '0;
-      spread_copy <= '0;
       refill_copy <= '0;
     end else if (running) begin
       stack_q <= stack_next;
@@ -731,12 +723,9 @@ module hdo_grand_search_enum
           flags_copy[group][level] <= stack_next[level].flags;
         end
       end
-      // Each set of rem copies loads from the select of its own group, which
-      // gives the same rem, to keep the load on each rem of the select low.
       for (int level = 0; level < LEVELS; level++) begin
         rem_copy[level] <= {COPIES{stack_next[level].rem}};
-        spread_copy[level] <= {(COPIES - 1) {group_next[SPREADS][level].rem}};
-        refill_copy[level] <= {COPIES{group_next[REFILL_TERMS][level].rem}};
+        refill_copy[level] <= {COPIES{stack_next[level].rem}};
       end
     end
   end

@@ -426,9 +426,6 @@ module grand_enum_rank
           assert (dut.rem_copy[level][copy] == dut.stack_q[level].rem);
           assert (dut.refill_copy[level][copy] == dut.stack_q[level].rem);
         end
-        for (int copy = 1; copy < COPIES; copy++) begin
-          assert (dut.spread_copy[level][copy] == dut.stack_q[level].rem);
-        end
         for (int group = 1; group < GROUPS; group++) begin
           assert (dut.flags_copy[group][level] == dut.stack_q[level].flags);
         end

@@ -69,7 +69,6 @@ module grand_search_reset
       p_stack_held : assert (dut.u_enum.stack_q == $past(dut.u_enum.stack_q));
       p_flags_held : assert (dut.u_enum.flags_copy == $past(dut.u_enum.flags_copy));
       p_rem_held : assert (dut.u_enum.rem_copy == $past(dut.u_enum.rem_copy));
-      p_spread_held : assert (dut.u_enum.spread_copy == $past(dut.u_enum.spread_copy));
       p_refill_held : assert (dut.u_enum.refill_copy == $past(dut.u_enum.refill_copy));
       p_ahead_held : assert (dut.u_enum.ahead == $past(dut.u_enum.ahead));
     end

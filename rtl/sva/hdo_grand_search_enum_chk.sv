@@ -144,7 +144,7 @@ endmodule
 
 bind hdo_grand_search_enum hdo_grand_search_enum_chk #(
     .WEIGHT_W (WEIGHT_W),
-    .RECORDS_W($bits({stack_q, flags_copy, rem_copy, spread_copy, refill_copy, ahead}))
+    .RECORDS_W($bits({stack_q, flags_copy, rem_copy, refill_copy, ahead}))
 ) u_search_enum_chk (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -156,5 +156,5 @@ bind hdo_grand_search_enum hdo_grand_search_enum_chk #(
     .head_part  (head_part),
     .head_weight(head_weight),
     .busy       (busy),
-    .records    ({stack_q, flags_copy, rem_copy, spread_copy, refill_copy, ahead})
+    .records    ({stack_q, flags_copy, rem_copy, refill_copy, ahead})
 );
