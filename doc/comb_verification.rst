@@ -371,8 +371,8 @@ table.
 ==========================  =================================================
 Figure                      Measured
 ==========================  =================================================
-Lines                       100.0 % (447 of 447)
-Branches                    100.0 % (185 of 185)
+Lines                       100.0 % (463 of 463)
+Branches                    100.0 % (189 of 189)
 Points excluded             0
 Cover points hit            68 of 68, the 33 of the test plan and 35 of the
                             checkers

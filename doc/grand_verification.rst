@@ -1634,22 +1634,21 @@ inside the netlist.
 -----------
 
 The results of the following table were measured on the whole block after
-its control registers were given a reset, by the four steps of ``make pnr``
-run one by one with ``TOP=hdo_grand_top``: ``make synth`` with two threads,
-``make layout`` with NUM_CORES = 2, then ``make equiv`` and
-``make gate-test``, on a machine shared with other runs.
+the request state behind the RAM pins was moved to the RAM reset, by
+``make pnr`` with ``PNR_TOPS=hdo_grand_top`` and NUM_CORES = 4, on a machine
+shared with other runs.
 
 =====================  ===============================================  ================
 Check                  Result                                           Make target
 =====================  ===============================================  ================
-Synthesis              164,714 cells, 22,320 flops, 25,585 µm², worst   make synth
-                       slack +2.0 ps by the layout estimate and
-                       +33.0 ps with ideal clocks
-Routed design          177,516 cells and 2 macros, 47.6 % utilization   make layout
+Synthesis              164,806 cells, 22,321 flops, 25,584 µm², worst   make synth
+                       slack +10.0 ps by the layout estimate and
+                       −54.5 ps with ideal clocks
+Routed design          180,812 cells and 2 macros, 48.1 % utilization   make layout
                        of a 56,133 µm² core
-Setup slack, WC, BC    +44.4 ps and +706.8 ps, no negative path         make layout
-Hold slack, WC, BC     +63.2 ps and +14.6 ps, no negative path          make layout
-Routing                0 of 179,252 nets unrouted, 0 router DRC         make layout
+Setup slack, WC, BC    +154.6 ps and +764.9 ps, no negative path        make layout
+Hold slack, WC, BC     +64.3 ps and +16.5 ps, no negative path          make layout
+Routing                0 of 182,550 nets unrouted, 0 router DRC         make layout
                        violations
 Equivalence            Pass, every step of the chain of section 9.4     make equiv
 Reset from X           Pass, every control output known in reset and    make gate-test
@@ -1658,16 +1657,17 @@ Netlist case           Pass, 80 of 80 results of directed_codes         make gat
                        (n = 16 to 256) equal to the model's
 =====================  ===============================================  ================
 
-The worst path by the layout estimate is the context select of the search's
-column read, and the worst with ideal clocks is on the enumerator loop, as at
-release 1.0. Both slacks are smaller than those of release 1.0 (+4.0 ps and
-+54.7 ps), and a trial that also held the enumerator's parts at zero while
-idle gave +8.0 ps by the layout estimate but −3.8 ps with ideal clocks, on the
-enumerator loop, which that change does not touch. That change was left out.
-Synthesis took 4.7 minutes, layout 9.2 minutes, the proof 10.2 minutes and
-both netlist tests 11 s. The layout ran on the netlist of an earlier
-``make synth`` run, which the last run gave again bit for bit after edits of
-the text that change no logic.
+The ideal-clock slack is negative on the enumerator loop, from a rem flop
+whose bit feeds about 40 loads through both the core and the spread fields of
+a jump table, although that loop did not change. Two attempts were made on a
+copy. A set of rem copies for the spread fields alone left −4.6 ps. Loading
+each set from the select of its own group, which holds the same rem, gave
++3.0 ps by the layout estimate and +19.0 ps with ideal clocks, for 7,902 cells
+and 599 flops more, and its layout met at both corners (+164.6 ps and
++16.4 ps at WC setup and BC hold). Step 2 of its equivalence chain had given
+no answer after 23 minutes of its hour when it was stopped, so the block keeps
+the enumerator of release 1.0 and the figures above. The flow's own logs add
+up to 8.2 minutes of layout.
 
 9.4 Equivalence
 ---------------
@@ -1739,16 +1739,16 @@ in the flat design, so step 3 goes through the netlist of step 1.
 10.1 Checks not run
 -------------------
 
-After the control registers of the block were given a reset and its stage
-names and derived sizes were brought to the house style, the following were
-run on it, with the results of sections 7 to 9: the builds of ``make lint``
-for hdo_grand_top and the block's testbenches, the read of ``make elab`` for
-hdo_grand_top, the unit tests, the 48 folders and the model tests by the rules
-of ``make test``, both proof files, the mutant table, ``make synth``,
-``make layout`` at the WC and BC corners, ``make equiv``, which passed every
-step of its chain (section 9.4), and ``make gate-test``. ``make coverage``
-was not run after these changes, so the figures of section 7.4 are those of
-release 1.0. The following checks were not run, or were run in part only.
+After the control registers of the block were given a reset, its stage
+names and derived sizes were brought to the house style and the request state
+behind the RAM pins was moved to the RAM reset, the CI command
+(``make -k lint test elab coverage mutants formal``) was run on a clean clone
+and passed, with the figures of sections 7 and 8 (coverage 99.9 % of lines,
+99.6 % of branches, 35 of 35 cover points). That run had the enumerator of
+the second attempt of section 9.3, which was then taken back, and the block's
+cases, unit tests and search proofs were run again on the kept enumerator.
+``make pnr`` for the block passed with the results of section 9. The following checks were not run, or were run
+in part only.
 
 * Mutants. Two rows are waived with reasons and one is proved equivalent by
   identical netlists rather than by eqy (section 8.3).

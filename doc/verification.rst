@@ -1395,6 +1395,15 @@ The testbench checks an erroring register read (RE) for PSLVERR only and does
 not compare its read data with the zero that an unmapped read returns. The
 testbench is kept as released.
 
+After the release, the request state behind the RAM pins was moved to the RAM
+reset and the write data of a memory command is held in a register of its
+own. The CI command on a clean clone and ``make pnr`` (section 7.3) passed on
+that RTL, and the latency and interval lines of every case were the same as
+before the change. ``make accept-ml`` and ``make sizing`` were not run again,
+because the ml and cert folders run under ``make test`` and neither the model
+nor the pattern tables changed. The units other than hdo_ctrl and hdo_cand
+were not synthesized alone again, because their RTL did not change.
+
 The ORBGRAND block (``hdo_grand_top``) has a verification document of its own,
 hdo_grand verification, whose section 10 lists what was run on its release
 1.0 and what was not.

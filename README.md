@@ -68,12 +68,12 @@ make -k lint test elab coverage mutants formal
 On a machine of eight cores or more CI runs three of these targets at once,
 each with `JOBS=3`, and elsewhere one after another with the default of two
 jobs. Every proof task runs as a process of its own, JOBS at a time. Every
-target covers all three blocks. With the combining buffer in, a clean clone
-with an empty HOME took 24.7 minutes on eight cores that another job's
-synthesis and equivalence runs shared. Its time on two cores has not been
-measured. Before the combining buffer and the parallel targets, the ORBGRAND
-release took 52 minutes held to two cores with two jobs, and 41 minutes with
-four jobs on eight cores, one target after another.
+target covers all three blocks. With the reset cases of all three blocks in,
+a clean clone with an empty HOME took 32.3 minutes on eight cores that the
+ORBGRAND block's layout and equivalence runs shared. Its time on two cores
+has not been measured. Before the combining buffer and the parallel targets,
+the ORBGRAND release took 52 minutes held to two cores with two jobs, and 41
+minutes with four jobs on eight cores, one target after another.
 
 A release also passes `make pnr`, which runs outside CI. For each block it
 synthesizes the whole block, lays it out at full size with its RAM macros by
@@ -82,10 +82,10 @@ the stock OpenROAD flow, proves the routed netlist equal to the RTL
 (`make gate-test`). The decoder's settings are in pnr/config.mk with the
 constraints syn/hdo_top.sdc, and the ORBGRAND block's in pnr/grand/config.mk
 with syn/hdo_grand_top.sdc, and the combining buffer's in pnr/comb/config.mk
-with syn/hdo_comb_top.sdc. On eight cores the decoder's run took 10.2 minutes,
-and the ORBGRAND block's took 17.9 minutes with four layout cores on a machine
-shared with other runs. The combining buffer's layout took 85 seconds with two
-layout cores. The ORBGRAND block's routed netlist is proved in parts
+with syn/hdo_comb_top.sdc. On eight cores shared with other runs, the flow's
+own logs add up to 12.1 minutes of layout for the decoder with three layout
+cores, 8.2 minutes for the ORBGRAND block with four and 0.9 minutes for the
+combining buffer with two. The ORBGRAND block's routed netlist is proved in parts
 through its synthesized netlist (doc/grand_verification.rst section 9.4).
 
 The other targets are `make test-verilator`, `make accept`,
@@ -288,7 +288,7 @@ is a data corruption or a hang.
 |---|---|
 | The routed netlist is proved equivalent to the RTL, not equal: one way, from a reset of 2 cycles or more, in parts through the synthesized netlist, with the link between the parts proved on the RTL at n = 16 only (the enumerator's unreset registers hold through a reset of the search), no check for glitches on clock and reset nets, and the RAM macros compared at their pins | The search enumerator's constant tables give a flat reference of the whole block of 232,175,556, over the checker's limit, so synthesis keeps the enumerator apart and each part is proved alone (doc/grand_verification.rst section 9.4) |
 | The enumerator proof holds at n = 16 and 17 only, from a reset in the first cycle | Its harness holds a head as a mask of the parts 9 to 17; longer codes and a reset in mid-walk are checked by the simulation assertions only |
-| Synthesis meets with +4.0 ps by the layout estimate, at high effort | At the default effort the ideal-clock slack fell to −50.9 ps after a change of one constant, on the enumerator loop, which starts at flops with fan-outs of 75 to 87; the worst path by the estimate is the context select of the search's column read. The routed block meets with +186.7 ps at WC |
+| Synthesis misses with ideal clocks: −54.5 ps on the enumerator loop, against +10.0 ps by the layout estimate, at high effort | The ideal-clock slack swings with changes outside the path, and fell from +33.0 ps when the request state behind the RAM pins moved to the RAM reset. Two attempts on the loop's rem flops, whose bits each fed about 40 loads: a set of rem copies for the tables' spread fields (−4.6 ps), and that set loaded from its own group's select (+19.0 ps, 7,902 cells more). The equivalence proof of the second attempt's enumerator had given no answer after 23 minutes of its hour when it was stopped to land the change, so the block keeps the enumerator of release 1.0. The routed block meets with +154.6 ps at WC |
 | Hold slack at BC is +16.5 ps, with the RAM macros timed from their one Liberty corner | As for the decoder |
 | The search unit holds about half of the block's cells | The enumerator keeps every table entry its one-cycle loop reads in flops, which closed the loop's timing |
 | One line and two branch arms of ranking and ingest are not covered | They need a job of one row (n ≤ 8), which the slot check refuses |
@@ -373,7 +373,7 @@ are taken as for the decoder (section 4).
 | Synthesized netlist, ``exact_0`` with gaps, backpressure and bit flips | Passes | 9,178 of 9,178 beats | make pnr (make gate-test TOP=hdo_comb_top) |
 | Synthesized netlist from X | Every control output known out of reset | Known from reset on | make pnr (make gate-test TOP=hdo_comb_top) |
 | Reset a quarter cycle after each edge of a packet's bank write-back, on both banks | A write performed whole or not at all, no other word changed | 19 reset points (``reset_write_bank``), banks compared word for word through the RAM models, and no RAM pin or pin-flop input moving between edges in any test | make test |
-| Line and branch coverage | ≥ 90 % | 100.0 % of lines (447), 100.0 % of branches (185), no point excluded | make coverage |
+| Line and branch coverage | ≥ 90 % | 100.0 % of lines (463), 100.0 % of branches (189), no point excluded | make coverage |
 | Cover points of the test plan | All | 68 of 68 (the test plan's 33 and the checkers' 35) | make coverage |
 | Mutants | 30 drawn over the block's units, at most 2 waived | 29 killed, 1 waived (30 rows) | make mutants |
 | Proofs at 2 processes and 4 beats | Order, bounds, banks, pending writes, entry rules | Unbounded by k-induction (lengths 6 and 12): beats out equal beats in, in order, at most 4 cycles from acceptance and 11 from the take to the output with ``m_axis_tready`` high; a bank never read and written in one cycle, no write lost, no read of a pending write; the entry table follows the commit, release and interlock rules | make formal |
