@@ -5,6 +5,16 @@
   // ---------------------------------------------------------------------------
   // Timed commands
   // ---------------------------------------------------------------------------
+  // APB access cycles, for the spacing of abort pairs
+  function automatic void track_access();
+    if (rst_n && psel && penable && pready) begin
+      previous_access_cycle = access_cycle;
+      access_cycle          = cycle;
+      access_count++;
+      if (pslverr) access_errors++;
+    end
+  endfunction
+
   // Wait for the admission of the given number of frames, then the delay
   task automatic wait_admitted(input command_t command);
     int unsigned target;

@@ -233,15 +233,6 @@ module tb_top;
     end
   endfunction
 
-  function automatic void track_access();
-    if (rst_n && psel && penable && pready) begin
-      previous_access_cycle = access_cycle;
-      access_cycle          = cycle;
-      access_count++;
-      if (pslverr) access_errors++;
-    end
-  endfunction
-
   // Score each result and time the four-beat ones
   function automatic void score_result();
     string  reason;

@@ -102,15 +102,6 @@ module tb_grand_top;
     if (s_axis_tlast) frame_beat = 0;
   endfunction
 
-  function automatic void track_access();
-    if (rst_n && psel && penable && pready) begin
-      previous_access_cycle = access_cycle;
-      access_cycle          = cycle;
-      access_count++;
-      if (pslverr) access_errors++;
-    end
-  endfunction
-
   // The end of each job's search, seen at the top-level record handshake
   function automatic void track_records();
     if (!rst_n) return;
