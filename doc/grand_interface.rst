@@ -99,11 +99,11 @@ CONFIG.SAT_LIMIT. Later register writes do not affect the job.
 A first beat is admitted only when fewer than two jobs are in flight, no older
 job is still ahead of the search, and no abort is pending. A job is in flight
 from admission until its result is committed to the result FIFO, and it is
-ahead of the search until the search unit has taken it. A first beat that
-cannot be admitted is held in a one-beat register, and ``s_axis_tready`` is low
-while it waits. From the admission of a frame's first beat through its last
-beat, ``s_axis_tready`` is high in every cycle, so a frame is never stalled
-halfway.
+ahead of the search until the search unit has taken it. A first beat is taken
+into a one-beat register and admitted from it, in the cycle after it is taken
+at the earliest. ``s_axis_tready`` is low while the register holds a beat. From
+the cycle after admission through the frame's last beat, ``s_axis_tready`` is
+high in every cycle, so a frame is never stalled halfway.
 
 A beat that arrives outside a frame without start of frame set is discarded.
 This is the state after reset and after a frame that ended in an error, until
