@@ -706,7 +706,9 @@ every top-level case. The unit testbenches compile the checker of their
 unit. The decoder's RAM checker is bound to the shared RAM wrapper as well.
 A reset shorter than the specified two cycles reaches the flops reset from
 rst_n_ram only at the edge that releases ``rst_n``, so the properties on the
-claim, the column access and its done pulse start one cycle after reset.
+claim, the column access and its done pulse start one cycle after reset,
+from the flag of ``rtl/sva/hdo_reset_settled.sv`` that the three checkers
+concerned share.
 The checkers also hold the 35 cover points listed at the end of this section,
 whose hits ``make coverage`` reports (section 7.4).
 

@@ -1,4 +1,5 @@
 rtl/sva/hdo_ram_pin_chk.sv
+rtl/sva/hdo_reset_settled.sv
 rtl/sva/hdo_ram_sp_chk.sv
 rtl/sva/hdo_grand_ingest_chk.sv
 rtl/sva/hdo_grand_rank_chk.sv

@@ -14,6 +14,7 @@ rtl/hdo_grand_ctrl_seq.sv
 rtl/hdo_grand_ctrl_result.sv
 rtl/hdo_grand_ctrl.sv
 rtl/hdo_grand_top.sv
+rtl/sva/hdo_reset_settled.sv
 rtl/sva/hdo_grand_ingest_chk.sv
 rtl/sva/hdo_grand_rank_chk.sv
 rtl/sva/hdo_grand_gather_chk.sv

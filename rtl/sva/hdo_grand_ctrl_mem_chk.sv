@@ -80,18 +80,14 @@ module hdo_grand_ctrl_mem_chk
   // ---------------------------------------------------------------------------
   // Column access
   // ---------------------------------------------------------------------------
-  // A reset shorter than the specified two cycles reaches the flops reset from
-  // rst_n_ram only at the edge that releases rst_n, where they are still
-  // sampled from before it, so the properties on them start a cycle later
+  // The access state takes the RAM reset
   logic settled;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settled <= 1'b0;
-    end else begin
-      settled <= 1'b1;
-    end
-  end
+  hdo_reset_settled u_settled (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .settled(settled)
+  );
 
   logic access_open;
 

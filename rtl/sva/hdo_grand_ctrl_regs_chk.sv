@@ -59,16 +59,13 @@ module hdo_grand_ctrl_regs_chk
     end
   end
 
-  // A reset shorter than the specified two cycles reaches the column access
-  // state, which is reset from rst_n_ram, only at the edge that releases
-  // rst_n, where its done pulse is still sampled from before the reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settled <= 1'b0;
-    end else begin
-      settled <= 1'b1;
-    end
-  end
+  // The column access state, whose done pulse this side sees, takes the RAM
+  // reset
+  hdo_reset_settled u_settled (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .settled(settled)
+  );
 
   // ---------------------------------------------------------------------------
   // Requester side

@@ -200,18 +200,14 @@ module hdo_grand_rank_chk
   // ---------------------------------------------------------------------------
   // Memory claim and row reads
   // ---------------------------------------------------------------------------
-  // A reset shorter than the specified two cycles reaches the flops reset from
-  // rst_n_ram only at the edge that releases rst_n, where they are still
-  // sampled from before it, so the properties on them start a cycle later
+  // The claim and the row read request take the RAM reset
   logic settled;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settled <= 1'b0;
-    end else begin
-      settled <= 1'b1;
-    end
-  end
+  hdo_reset_settled u_settled (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .settled(settled)
+  );
 
   // Claim and row reads reach the RAM pin flops through logic alone
   hdo_ram_pin_chk #(
