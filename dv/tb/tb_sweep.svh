@@ -1,10 +1,46 @@
 // =============================================================================
-// tb_sweep.svh : abort pairs and memory-write reset sweeps
+// tb_sweep.svh : admission and access tracking, abort pairs and memory-write
+// reset sweeps, shared by the decoder and ORBGRAND testbenches
 // =============================================================================
+// Included in the module body after the bench's bookkeeping, whose names it
+// uses. The bench defines fail, assert_reset, queue_beats and skip_results.
 
   // ---------------------------------------------------------------------------
-  // Timed commands
+  // State
   // ---------------------------------------------------------------------------
+  // Frames seen admitted (their second beat taken), the cycle of the last
+  // first beat taken and of the last APB access cycle
+  int unsigned frames_admitted = 0;
+  int unsigned frame_beat = 0;
+  longint      sof_cycle = -1;
+  longint      access_cycle = -1;
+  longint      previous_access_cycle = -1;
+  int unsigned access_count = 0;
+  int unsigned access_errors = 0;
+
+  // Steps of the open sweep of memory-write resets
+  bit          sweep_open = 0;
+  bit          sweep_done = 0;
+  int unsigned sweep_steps = 0;
+  int unsigned sweep_skipped = 0;
+  int unsigned sweep_results = 0;
+
+  // ---------------------------------------------------------------------------
+  // Tracking, once per rising edge
+  // ---------------------------------------------------------------------------
+  // The second beat is taken only once the first has been admitted
+  function automatic void track_admission();
+    if (!rst_n || !(s_axis_tvalid && s_axis_tready)) return;
+    if (s_axis_tuser[0]) begin
+      sof_cycle  = cycle;
+      frame_beat = 1;
+    end else if (frame_beat == 1) begin
+      frames_admitted++;
+      frame_beat = 2;
+    end
+    if (s_axis_tlast) frame_beat = 0;
+  endfunction
+
   // APB access cycles, for the spacing of abort pairs
   function automatic void track_access();
     if (rst_n && psel && penable && pready) begin
@@ -14,6 +50,55 @@
       if (pslverr) access_errors++;
     end
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Commands
+  // ---------------------------------------------------------------------------
+  task automatic run_sweep_command(input command_t command, inout int index);
+    case (command.kind)
+      CMD_RESET_WRITE: reset_in_write(command);
+      CMD_ADMIT:       wait_admitted(command);
+      CMD_ABORT_PAIR: begin
+        abort_pair(command, test_case.commands[index]);
+        index++;
+      end
+      CMD_STEP: begin
+        if (!sweep_open) sweep_done = 0;
+        sweep_open = 1;
+        if (sweep_done) skip_sweep(index);
+        else sweep_steps++;
+      end
+      CMD_SWEEP_END:   end_sweep(command);
+      default: fail($sformatf("stim.txt line %0d: not a sweep command", command.line));
+    endcase
+  endtask
+
+  // MEM_CMD write cut by a reset that asserts a quarter period after the
+  // given rising edge of the transfer, counted from its setup phase. The
+  // response is checked only where the transfer has completed, and such a
+  // reset ends the open sweep.
+  task automatic reset_in_write(input command_t command);
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [APB_DATA_W-1:0] read_data;
+    logic                  error;
+    /* verilator lint_on UNUSEDSIGNAL */
+    @(negedge clk);
+    u_apb.post(1'b1, MemCmdAddr, MemCmdWrite, '1);
+    @(posedge clk);
+    repeat (command.delay) @(posedge clk);
+    #(HalfPeriod / 2);
+    $display("reset during a memory write, %0d edges into the transfer (psel %b penable %b%s)",
+             command.delay, psel, penable, u_apb.outstanding() == 0 ? ", completed" : "");
+    if (u_apb.outstanding() == 0) begin
+      sweep_done = 1;
+      if (u_apb.response_error !== 1'b0)
+        fail($sformatf("stim.txt line %0d: memory write refused with PSLVERR", command.line));
+    end
+    assert_reset(command.count);
+    u_apb.collect(read_data, error);
+    repeat (command.count) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
 
   // Wait for the admission of the given number of frames, then the delay
   task automatic wait_admitted(input command_t command);

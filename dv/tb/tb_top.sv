@@ -164,23 +164,6 @@ module tb_top;
   // Last input beat of every job, by job order
   longint       job_last_beat              [$];
 
-  // Frames seen admitted (their second beat taken), the cycle of the last
-  // first beat taken and of the last APB access cycle
-  int unsigned  frames_admitted = 0;
-  int unsigned  frame_beat = 0;
-  longint       sof_cycle = -1;
-  longint       access_cycle = -1;
-  longint       previous_access_cycle = -1;
-  int unsigned  access_count = 0;
-  int unsigned  access_errors = 0;
-
-  // Steps of the open sweep of memory-write resets
-  bit           sweep_open = 0;
-  bit           sweep_done = 0;
-  int unsigned  sweep_steps = 0;
-  int unsigned  sweep_skipped = 0;
-  int unsigned  sweep_results = 0;
-
   longint       first_result_cycle;
   longint       last_result_cycle;
   int unsigned  results_done;
@@ -189,6 +172,8 @@ module tb_top;
   int unsigned  latency_count;
   int unsigned  results_lost = 0;
   int unsigned  results_scored = 0;
+
+  `include "tb_sweep.svh"
 
   // Jobs, results and the watchdog, once per rising edge
   initial begin
@@ -204,6 +189,7 @@ module tb_top;
     forever begin
       @(posedge clk);
       track_jobs();
+      track_admission();
       track_access();
       score_result();
       check_progress();
@@ -220,16 +206,6 @@ module tb_top;
       end
       if (s_axis_tlast && job_last_beat.size() != 0 && job_last_beat[job_last_beat.size()-1] < 0)
         job_last_beat[job_last_beat.size()-1] = cycle;
-
-      // The second beat is taken only once the first has been admitted
-      if (s_axis_tuser[0]) begin
-        sof_cycle  = cycle;
-        frame_beat = 1;
-      end else if (frame_beat == 1) begin
-        frames_admitted++;
-        frame_beat = 2;
-      end
-      if (s_axis_tlast) frame_beat = 0;
     end
   endfunction
 
@@ -437,34 +413,6 @@ module tb_top;
     join
   endtask
 
-  // MEM_CMD write cut by a reset that asserts a quarter period after the
-  // given rising edge of the transfer, counted from its setup phase. The
-  // response is not checked, because the transfer may or may not complete.
-  task automatic reset_in_write(input command_t command);
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [APB_DATA_W-1:0] read_data;
-    logic                  error;
-    /* verilator lint_on UNUSEDSIGNAL */
-    @(negedge clk);
-    u_apb.post(1'b1, MemCmdAddr, MemCmdWrite, '1);
-    @(posedge clk);
-    for (int i = 0; i < int'(command.delay); i++) @(posedge clk);
-    #(HalfPeriod / 2);
-    $display("reset during a memory write, %0d edges into the transfer (psel %b penable %b%s)",
-             command.delay, psel, penable, u_apb.outstanding() == 0 ? ", completed" : "");
-    if (u_apb.outstanding() == 0) begin
-      sweep_done = 1;
-      if (u_apb.response_error !== 1'b0)
-        fail($sformatf("stim.txt line %0d: memory write refused with PSLVERR", command.line));
-    end
-    assert_reset(command.count);
-    u_apb.collect(read_data, error);
-    repeat (command.count) @(negedge clk);
-    rst_n = 1'b1;
-  endtask
-
-  `include "tb_sweep.svh"
-
   // Frames of the skipped steps of a sweep, whose results never come
   function automatic void skip_results(input int unsigned frames);
     sof_queued += frames;
@@ -529,19 +477,8 @@ module tb_top;
           reset_with_access(command.count, test_case.commands[index], test_case.commands[index+1]);
           index += 2;
         end
-        CMD_RESET_WRITE: reset_in_write(command);
-        CMD_ADMIT: wait_admitted(command);
-        CMD_ABORT_PAIR: begin
-          abort_pair(command, test_case.commands[index]);
-          index++;
-        end
-        CMD_STEP: begin
-          if (!sweep_open) sweep_done = 0;
-          sweep_open = 1;
-          if (sweep_done) skip_sweep(index);
-          else sweep_steps++;
-        end
-        CMD_SWEEP_END: end_sweep(command);
+        CMD_RESET_WRITE, CMD_ADMIT, CMD_ABORT_PAIR, CMD_STEP, CMD_SWEEP_END:
+          run_sweep_command(command, index);
         CMD_IRQ: check_irq(command);
         CMD_SINK: begin
           @(negedge clk);
