@@ -94,23 +94,11 @@ module tb_apb_master
     end else begin
       done <= 1'b0;
       case (state)
-        APB_IDLE: begin
-          if (requested != completed) begin
-            psel          <= 1'b1;
-            penable       <= 1'b0;
-            pwrite        <= request_write;
-            paddr         <= request_addr;
-            pwdata        <= request_data;
-            pstrb         <= request_strb;
-            transfer_prot <= request_prot;
-            state         <= APB_SETUP;
-          end
-        end
         APB_SETUP: begin
           penable <= 1'b1;
           state   <= APB_ACCESS;
         end
-        default: begin
+        APB_ACCESS: begin
           if (pready) begin
             psel           <= 1'b0;
             penable        <= 1'b0;
@@ -119,18 +107,24 @@ module tb_apb_master
             completed      <= completed + 1;
             done           <= 1'b1;
             state          <= APB_IDLE;
-            if (requested - completed > 1) begin
-              psel          <= 1'b1;
-              pwrite        <= request_write;
-              paddr         <= request_addr;
-              pwdata        <= request_data;
-              pstrb         <= request_strb;
-              transfer_prot <= request_prot;
-              state         <= APB_SETUP;
-            end
           end
         end
+        default: ;
       endcase
+
+      // A posted transfer starts from idle, or straight from the last access
+      // cycle of the one before it
+      if ((state == APB_IDLE && requested != completed)
+          || (state == APB_ACCESS && pready && requested - completed > 1)) begin
+        psel          <= 1'b1;
+        penable       <= 1'b0;
+        pwrite        <= request_write;
+        paddr         <= request_addr;
+        pwdata        <= request_data;
+        pstrb         <= request_strb;
+        transfer_prot <= request_prot;
+        state         <= APB_SETUP;
+      end
     end
   end
 
