@@ -162,11 +162,15 @@ class Case:
             result.append([tdata, int(beat == count - 1), tuser])
         return result
 
-    def queue(self, beats):
+    def frame_lines(self, beats):
         self.lines.append(f"F {len(beats):x}")
         for tdata, tlast, tuser in beats:
             self.lines.append(f"B {tdata:016x} {tlast:x} {tuser:06x}")
-            self.block.beat(tdata, tlast, tuser)
+
+    def queue(self, beats):
+        self.frame_lines(beats)
+        for beat in beats:
+            self.block.beat(*beat)
 
     def send(self, soft, slot, budget, stop, note=None):
         word = dec.JobWord(slot=slot, budget=budget, stop=stop, tag=self.next_tag())

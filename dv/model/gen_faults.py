@@ -17,6 +17,7 @@ from . import block as blk  # noqa: E402
 from . import codes, gen_cases, patterns, secded  # noqa: E402
 from . import decoder as dec  # noqa: E402
 from .gen_cases import CASE_DIR, MASK32, random_frames, setup  # noqa: E402
+from .sweep_lines import SweepLines  # noqa: E402
 
 GENERATOR = "dv/model/gen_faults.py"
 PAT_WIDTH = secded.PATTERN.width
@@ -25,7 +26,7 @@ PAT_WIDTH = secded.PATTERN.width
 # -----------------------------------------------------------------------------
 # Case writer
 # -----------------------------------------------------------------------------
-class Case(gen_cases.Case):
+class Case(gen_cases.Case, SweepLines):
     def save(self, directory=CASE_DIR):
         folder = super().save(directory)
         for name in ("stim.txt", "expect.txt", "plusargs.txt"):
@@ -100,17 +101,6 @@ class Case(gen_cases.Case):
         self.block.reset()
         self.lines.append(f"RSTW {delay:x} {cycles:x}")
 
-    def admitted(self, frames, cycles):
-        """Wait until the given number of frames more have been admitted,
-        then the given number of cycles."""
-        self.lines.append(f"ADM {frames:x} {cycles:x}")
-
-    def step(self):
-        self.lines.append("STEP")
-
-    def end_sweep(self):
-        self.lines.append("END")
-
     def abort_pair(self, spacing, first_beat, beats, held=False):
         """CONTROL.ABORT with nothing in flight, the frame's first beat taken
         first_beat cycles after its access cycle and a second CONTROL.ABORT
@@ -119,10 +109,7 @@ class Case(gen_cases.Case):
         may still be held for admission when the second abort takes effect
         may be kept and decode instead, which the model takes as its result."""
         self.block.write(blk.CONTROL, 1)
-        self.lines.append(f"AB2 {spacing:x} {first_beat:x}")
-        self.lines.append(f"F {len(beats):x}")
-        for tdata, tlast, tuser in beats:
-            self.lines.append(f"B {tdata:016x} {tlast:x} {tuser:06x}")
+        self.abort_pair_lines(spacing, first_beat, beats)
         if held:
             for beat in beats:
                 self.block.beat(*beat)

@@ -20,6 +20,7 @@ if __package__ in (None, ""):
 from .. import channel  # noqa: E402
 from . import block as blk  # noqa: E402
 from . import code_set, reference  # noqa: E402
+from ..sweep_lines import SweepLines  # noqa: E402
 
 CASE_DIR = Path(__file__).resolve().parents[2] / "tests" / "cases" / "grand"
 GENERATOR = "dv/model/grand/cases.py"
@@ -33,7 +34,7 @@ PROT_VALUES = tuple(range(1, 8))
 # -----------------------------------------------------------------------------
 # Case writer
 # -----------------------------------------------------------------------------
-class Case:
+class Case(SweepLines):
     def __init__(self, name, summary, seed, junk=False):
         self.name = name
         self.summary = summary
@@ -131,27 +132,13 @@ class Case:
     def may_abort(self, first):
         self.either.update(range(first, len(self.block.results)))
 
-    def admitted(self, frames, cycles):
-        """Wait until the given number of frames more have been admitted,
-        then the given number of cycles."""
-        self.lines.append(f"ADM {frames:x} {cycles:x}")
-
-    def step(self):
-        self.lines.append("STEP")
-
-    def end_sweep(self):
-        self.lines.append("END")
-
     def abort_pair(self, spacing, first_beat, beats):
         """CONTROL.ABORT with nothing in flight, the frame's first beat taken
         first_beat cycles after its access cycle and a second CONTROL.ABORT
         spacing cycles after it. The rest of the frame arrives after the
         second abort has taken effect, so it is discarded."""
         self.block.write(blk.CONTROL, 1)
-        self.lines.append(f"AB2 {spacing:x} {first_beat:x}")
-        self.lines.append(f"F {len(beats):x}")
-        for tdata, tlast, tuser in beats:
-            self.lines.append(f"B {tdata:016x} {tlast:x} {tuser:05x}")
+        self.abort_pair_lines(spacing, first_beat, beats)
         self.block.beat(*beats[0])
         self.block.abort(len(self.block.results))
         for beat in beats[1:]:
@@ -221,11 +208,15 @@ class Case:
             result.append([tdata, int(beat == count - 1), tuser])
         return result
 
-    def queue(self, beats):
+    def frame_lines(self, beats):
         self.lines.append(f"F {len(beats):x}")
         for tdata, tlast, tuser in beats:
             self.lines.append(f"B {tdata:016x} {tlast:x} {tuser:05x}")
-            self.block.beat(tdata, tlast, tuser)
+
+    def queue(self, beats):
+        self.frame_lines(beats)
+        for beat in beats:
+            self.block.beat(*beat)
 
     def send(self, soft, slot, lim, note=None):
         before = len(self.block.results)
