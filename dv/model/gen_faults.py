@@ -979,10 +979,10 @@ def abort_twice():
     counters = (blk.ERRORS, blk.BEATS_DISCARDED, blk.IRQ_STATUS)
 
     # The first abort has completed when the first beat is taken, 2 cycles
-    # after its write. A beat taken in the cycle before a second abort takes
-    # effect may or may not have been admitted by then, because the
-    # specification does not give the cycle of admission, so at spacing 2 the
-    # frame is either aborted or kept. Every later spacing finds it in flight.
+    # after its write. The specification gives the cycle after a beat is
+    # taken only as the earliest of its admission, and at spacing 2 the second
+    # abort takes effect in that cycle, so the frame is either aborted or
+    # kept. Every later spacing finds it in flight.
     for label, slot, frames, budget in (("Golay", 0, golay_frames, 128), ("(128,64)", 1, ebch_frames, 1024)):
         for spacing in range(2, 9):
             held = spacing == 2
