@@ -165,9 +165,10 @@ module hdo_stop_chk
   else $error("stop: more jobs than contexts");
 
   // Every job whose last beat has drained has its result, and only the job
-  // still in progress can have one early.
+  // still in progress can have one early. The counts run free and wrap, so
+  // they are compared by their difference.
   assert property (@(posedge clk) disable iff (!rst_n)
-      results >= jobs_drained && results <= jobs_drained + 1'b1)
+      COUNT_W'(results - jobs_drained) <= COUNT_W'(1))
   else $error("stop: result count does not match the jobs");
 
   // ---------------------------------------------------------------------------
