@@ -292,7 +292,7 @@ block.py       Register map, APB access rules, memory images and the input
 patterns.py    Test-pattern tables by simulation
 gen_cases.py   Top-level cases
 gen_faults.py  Top-level cases of memory faults, abort, reset, live reload,
-               errors and interrupts
+               errors, interrupts and a run past 65,536 jobs
 gen_ml.py      Near-ML, certification and regression cases, the case reader
                and the comparison with exhaustive ML (section 4)
 sizing.py      Pattern budget of each code against loss of coding gain
@@ -545,6 +545,17 @@ regs_ecc_saturation  1,095    A single flip in every pattern entry and Golay
                               row over 65 jobs, then a double flip in each of
                               64 rows over 1,030 one-beat frames, so that both
                               ECC counters saturate at 0xFFFF
+long_run_jobs        65,667   65,664 one-beat Hamming (7,4) jobs back to back
+                              after one reset, without gaps, stalls or abort.
+                              Slot 0 has a double flip in row 2, so its jobs
+                              end with a code-memory error. Twenty jobs on a
+                              clean slot 1 decode: every 4,096th job, the
+                              65,534th, the 65,538th, the 65,662nd and the
+                              last. A drain after job 61,440 reads
+                              ECC_UNCORRECTABLE below its limit. At the
+                              end JOBS_ADMITTED, RESULTS and ERRORS are past
+                              65,536 and ECC_UNCORRECTABLE is 0xFFFF, and three
+                              jobs after it is cleared count again
 error_same_context   32       (128,64) at 2 dB in rounds of seven jobs on
                               alternating contexts: a decoded job with its
                               best at a nonzero mask, a pattern-memory error
@@ -743,7 +754,8 @@ Exhausted  The four ml cases (20,000 results), the cert cases (20,811) and
 Saturated  saturation (23 results) and accept_ebch128_mixed_2 (134), the
            cases with SAT_LIMIT below the saturated count of some frames
 Error      frame_errors, ecc_events, error_mix, fault_double,
-           fault_two_causes, regs_ecc_saturation and the abort and reset cases
+           fault_two_causes, regs_ecc_saturation, long_run_jobs and the abort
+           and reset cases
 =========  ====================================================================
 
 4.5 Pattern sizing

@@ -1373,6 +1373,60 @@ def regs_ecc_saturation():
     return case
 
 
+def long_run_jobs():
+    case = Case("long_run_jobs", "over 65,536 one-beat jobs after one reset, no abort", seed=497)
+    hamming = setup(case, 1, "hamming74", 0, 16)
+    case.load_slot(0, hamming, 0)
+    case.plusargs = "+sink_stall=0 +src_gap=0"
+    case.write(blk.IRQ_ENABLE, blk.IRQ_ECC_UNCORRECTABLE)
+
+    case.comment("slot 0 row 2, bits 1 and 5: every slot 0 job ends with a code-memory error")
+    case.flip(0, 2, 1)
+    case.flip(0, 2, 5)
+
+    jobs = 0x10080
+    drain_after = 0xF000
+    decoded = set(range(4095, jobs, 4096)) | {0xFFFD, 0x10001, jobs - 3, jobs - 1}
+    failing = iter(random_frames(hamming, 3.0, jobs, 497))
+    clean = iter(random_frames(hamming, 2.0, len(decoded) + 1, 498))
+    stops = iter([dec.STOP_BGWG, dec.STOP_OFF] * len(decoded))
+
+    # The one drain lets ECC_UNCORRECTABLE be read below its limit. Every
+    # 16-bit wrap of a job or result count comes later, in unbroken traffic.
+    case.comment(f"{jobs:,} jobs back to back, a slot 1 job every 4,096 and around job 65,536")
+    for index in range(jobs):
+        if index in decoded:
+            result = case.send(next(clean), 1, 16, next(stops))
+            assert not result.is_error
+        else:
+            result = case.send(next(failing), 0, 1, dec.STOP_OFF)
+            assert result.cause == dec.CAUSE_CODE_MEM
+        if index + 1 == drain_after:
+            case.sync()
+            assert case.block.ecc_uncorrectable < blk.COUNTER16_MAX
+            for addr in (blk.ECC_UNCORRECTABLE, blk.JOBS_ADMITTED, blk.RESULTS, blk.ERRORS):
+                case.read(addr)
+            case.comment("traffic resumes through the wraps and the saturation")
+    case.sync()
+
+    assert case.block.ecc_uncorrectable == blk.COUNTER16_MAX
+    assert min(case.block.jobs_admitted, case.block.results_count, case.block.errors) > 0x10000
+    for addr in (blk.STATUS, blk.JOBS_ADMITTED, blk.RESULTS, blk.ERRORS, blk.BEATS_DISCARDED):
+        case.read(addr)
+    case.ecc_registers()
+
+    case.comment("a cleared ECC_UNCORRECTABLE counts again")
+    case.write(blk.ECC_UNCORRECTABLE, 0)
+    case.clear_irq()
+    case.send(next(failing), 0, 1, dec.STOP_OFF)
+    case.send(next(clean), 1, 16, dec.STOP_BGWG)
+    case.send(next(failing), 0, 1, dec.STOP_OFF)
+    case.sync()
+    case.ecc_registers()
+    case.read(blk.RESULTS)
+    return case
+
+
 # -----------------------------------------------------------------------------
 # Metric and stop boundary
 # -----------------------------------------------------------------------------
@@ -1525,6 +1579,7 @@ CASES = {
     "reload_live": reload_live,
     "regs_irq": regs_irq,
     "regs_ecc_saturation": regs_ecc_saturation,
+    "long_run_jobs": long_run_jobs,
     "error_same_context": error_same_context,
     "abort_ecc_commit": abort_ecc_commit,
 }
