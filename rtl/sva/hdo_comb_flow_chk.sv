@@ -287,9 +287,13 @@ module hdo_comb_flow_chk
       sent_count != accepted_count && head_age >= CYCLE_W'(LATENCY_BOUND) |-> m_axis_tvalid);
 
   for (genvar entry = 0; entry < QUEUE_DEPTH; entry++) begin : g_leave
-    logic waiting;
+    logic [QUEUE_W-1:0] offset;
+    logic               waiting;
 
-    assign waiting = COUNT_W'(QUEUE_W'(entry) - head) < taken_count - sent_count;
+    // The offset from the head wraps with the ring, so it is formed in the
+    // ring's width before it is widened
+    assign offset  = QUEUE_W'(entry) - head;
+    assign waiting = COUNT_W'(offset) < taken_count - sent_count;
 
     a_leave_bound :
     assert property (@(posedge clk) disable iff (!rst_n) waiting && queue_ready_held[entry] |->
