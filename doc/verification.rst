@@ -202,9 +202,11 @@ each run of ``R2`` reads returned.
 The last line of a passing run is ``CASE <name> PASS``, where the name is the
 case folder's name, and the run exits with status 0. A run ends at the falling
 clock edge after its first error. It prints ``CASE <name> FAIL: <first
-error>`` and exits with a nonzero status. An assertion of the design's own checkers can fail a
-run after the verdict line is printed, so a test passes only with both the
-pass line and a zero exit status.
+error>`` and exits with a nonzero status. A failing assertion of the design's
+own checkers makes the run exit with a nonzero status, but the simulator goes
+on to the verdict line, which then reads PASS unless the testbench also found
+an error (Verilator stops at the assertion). A test therefore passes only with
+both the pass line and a zero exit status.
 
 1.8 Limits
 ----------

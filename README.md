@@ -190,6 +190,8 @@ fails, and none of them is a data corruption or a hang.
 | The testbench checks an erroring register read (RE) for PSLVERR only, not for the zero data that an unmapped read returns | The decoder's testbench is kept as released; the ORBGRAND block's testbench, which grew from it, checks both |
 | A pulse on ``rst_n`` that spans no rising clock edge clears the logic but not the state reset from the RAM reset (the load sequencer, the port takes and the pattern request), and can leave the load sequencer waiting until an abort | Shorter than the specification's minimum reset of two cycles. The RAM reset is synchronous on both edges, so that no RAM pin or pin-flop input moves between edges |
 | A reset that falls close to a clock edge is not simulated with gate delays, so a capture of a moving input by the request flops is argued, not tested | Every access starts from state that the asynchronous reset clears, and a write's address and data are held before its take (design review section 6) |
+| The register checker checks an ECC counter's saturation only once the counter reads 0xFFFF, so a counter that wrapped in a cycle of several events would not fire it | Found in a reading of the checkers. ``regs_ecc_saturation`` reads both ECC counters, and ``long_run_jobs`` ECC_UNCORRECTABLE, against the model before and after they reach 0xFFFF |
+| The register checker lets a job counter fall to 1 or less without a clearing write | Found in a reading of the checkers. The cases compare every counter they read with the model |
 
 ## 6 ORBGRAND block
 
@@ -298,6 +300,8 @@ is a data corruption or a hang.
 | The block's ingest and register files repeat the structure of the decoder's (hold register, admission, frame state, byte merge, APB response) | Sharing them would change decoder files, which keep their behavior and netlist |
 | DRC is the router's count only, and the netlist tests run on the synthesized netlist | As for the decoder |
 | A pulse on ``rst_n`` that spans no rising clock edge clears the logic but not the column access state, the ranking unit's claim and its row-read request, which are reset from the RAM reset | Shorter than the specification's minimum reset of two cycles, as for the decoder |
+| The search checker sums the parts of a guess or head in 9 bits, so the sum of a malformed one whose parts add up past 511 aliases to a small weight | Found in a reading of the checkers. The malformed guesses worked through in that reading also broke the result checker's part range (a_part_range); no test of this was run |
+| The register checker lets a counter fall to 1 or less (8 or less for the ECC counters) without a clearing write | Found in a reading of the checkers. The cases compare every counter they read with the model |
 
 ## 7 Combining buffer
 
