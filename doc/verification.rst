@@ -986,15 +986,16 @@ Every folder of this section runs under ``make test``, and ``make accept``
 runs them alone. A folder named in the Makefile variable ACCEPT_ONLY leaves
 ``make test``. Naming accept_ebch128_mixed_1 to _3 and accept_ebch128_full_1
 there would keep one folder of each kind, and every limit, in ``make test``.
-The times measured on a shared machine, with tests on 2 jobs, are given in
-the following table.
+The times measured with tests on 2 jobs are given in the following table.
+``make test`` was timed on an otherwise idle machine of eight cores, and the
+other runs on a shared machine.
 
 ==================================================  ========
 Run                                                 Time
 ==================================================  ========
 ``python3 -m dv.model.gen_accept``, 13 folders      80 s
 ``make accept``, simulator                          49 s
-``make test``, whole suite with these folders       3.0 min
+``make test``, whole suite with these folders       2.0 min
 Verilator, these folders, including the build       2.2 min
 ==================================================  ========
 
