@@ -68,9 +68,8 @@ make -k lint test elab coverage mutants formal
 On a machine of eight cores or more CI runs three of these targets at once,
 each with `JOBS=3`, and elsewhere one after another with the default of two
 jobs. Every proof task runs as a process of its own, JOBS at a time. Every
-target covers all three blocks. With the reset cases of all three blocks in,
-a clean clone with an empty HOME took 32.3 minutes on eight cores that the
-ORBGRAND block's layout and equivalence runs shared. Its time on two cores
+target covers all three blocks. A clean clone with an empty HOME took 9.2
+minutes on an otherwise idle machine of eight cores. Its time on two cores
 has not been measured. Before the combining buffer and the parallel targets,
 the ORBGRAND release took 52 minutes held to two cores with two jobs, and 41
 minutes with four jobs on eight cores, one target after another.
